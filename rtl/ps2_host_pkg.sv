@@ -1,0 +1,145 @@
+// ps2_host shared definitions: the packed structs that pass between units,
+// the state and field encodings, and the register map offsets.
+package ps2_host_pkg;
+
+  // ---------------------------------------------------------------- event word
+  // Cause of an error event; meaningful only when the event's error bit is 1.
+  typedef enum logic [1:0] {
+    CAUSE_PARITY  = 2'd0,
+    CAUSE_STOP    = 2'd1,
+    CAUSE_TIMEOUT = 2'd2,
+    CAUSE_START   = 2'd3
+  } ps2_cause_e;
+
+  // The 13-bit word queued for software: {error, cause, break, extended, code}.
+  typedef struct packed {
+    logic       error;
+    ps2_cause_e cause;
+    logic       brk;
+    logic       extended;
+    logic [7:0] code;
+  } ps2_event_t;
+
+  localparam int unsigned EVENT_WIDTH = $bits(ps2_event_t);
+
+  // An event with its one-cycle valid strobe (parser to FIFO and registers).
+  typedef struct packed {
+    logic       valid;
+    ps2_event_t word;
+  } event_strobe_t;
+
+  // ------------------------------------------------------------- configuration
+  typedef enum logic [1:0] {
+    PARITY_ODD    = 2'd0,
+    PARITY_EVEN   = 2'd1,
+    PARITY_IGNORE = 2'd2,
+    PARITY_RSVD   = 2'd3
+  } parity_sense_e;
+
+  // One configuration set; the register file holds a shadow and an active copy.
+  typedef struct packed {
+    logic [15:0]   timeout_us;
+    logic [7:0]    glitch_len;
+    logic          raw_mode;
+    logic          suppress;
+    parity_sense_e parity;
+    logic          enable;
+  } ps2_config_t;
+
+  // ------------------------------------------------------ front end to the rest
+  typedef struct packed {
+    logic us_tick;
+    logic clk_level;
+    logic data_level;
+    logic clk_fall;
+    logic clk_rise;
+  } line_status_t;
+
+  // Open-drain drive request: 1 pulls the line low.
+  typedef struct packed {
+    logic clk_low;
+    logic data_low;
+  } line_req_t;
+
+  localparam line_req_t LINE_REQ_IDLE = '{clk_low: 1'b0, data_low: 1'b0};
+
+  // ------------------------------------------------------- receiver to parser
+  typedef struct packed {
+    logic       valid;
+    logic       error;
+    ps2_cause_e cause;
+    logic [7:0] data;
+  } rx_byte_t;
+
+  typedef enum logic [2:0] {
+    RX_OFF       = 3'd0,
+    RX_WAIT_QUIET = 3'd1,
+    RX_WAIT_HIGH = 3'd2,
+    RX_IDLE      = 3'd3,
+    RX_FRAME     = 3'd4,
+    RX_HELD      = 3'd5
+  } rx_state_e;
+
+  // ------------------------------------------------------- commit controller
+  typedef enum logic [2:0] {
+    COMMIT_IDLE          = 3'd0,
+    COMMIT_WAIT_BOUNDARY = 3'd1,
+    COMMIT_INHIBIT       = 3'd2,
+    COMMIT_SWAP          = 3'd3,
+    COMMIT_RELEASE       = 3'd4
+  } commit_state_e;
+
+  // ------------------------------------------- transmitter (interface fixed now)
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] data;
+  } tx_request_t;
+
+  typedef enum logic [1:0] {
+    TX_ERR_NONE    = 2'd0,
+    TX_ERR_TIMEOUT = 2'd1,
+    TX_ERR_NACK    = 2'd2,
+    TX_ERR_RSVD    = 2'd3
+  } tx_error_e;
+
+  typedef struct packed {
+    logic      busy;
+    logic      done;
+    logic      error;
+    tx_error_e cause;
+  } tx_status_t;
+
+  localparam tx_status_t TX_STATUS_IDLE = '{busy: 1'b0, done: 1'b0, error: 1'b0, cause: TX_ERR_NONE};
+
+  // ---------------------------------------------------------------- timing
+  // Clock-high time that counts as a quiet line (arming) and as a frame
+  // boundary (commit): above the 50 us longest in-frame high phase, below
+  // the 110 us the reference device leaves between bytes.
+  localparam int unsigned LINE_QUIET_US = 70;
+
+  // ------------------------------------------------------------- register map
+  localparam logic [11:0] REG_ID         = 12'h000;
+  localparam logic [11:0] REG_PARAM0     = 12'h004;
+  localparam logic [11:0] REG_PARAM1     = 12'h008;
+  localparam logic [11:0] REG_CONFIG     = 12'h010;
+  localparam logic [11:0] REG_ACTIVE     = 12'h014;
+  localparam logic [11:0] REG_CMD        = 12'h018;
+  localparam logic [11:0] REG_STATUS     = 12'h01C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] REG_IRQ_LEVEL  = 12'h028;
+  localparam logic [11:0] REG_DATA       = 12'h02C;
+  localparam logic [11:0] REG_TX_DATA    = 12'h030;
+
+  localparam logic [31:0] ID_VALUE = 32'h5032_0100;
+
+  // IRQ_STATUS / IRQ_ENABLE bit positions.
+  localparam int unsigned IRQ_OVERFLOW    = 0;
+  localparam int unsigned IRQ_ERROR       = 1;
+  localparam int unsigned IRQ_COMMIT_DONE = 2;
+  localparam int unsigned IRQ_TX_DONE     = 3;
+  localparam int unsigned IRQ_TX_ERROR    = 4;
+  localparam int unsigned IRQ_FIFO_LEVEL  = 5;
+  localparam int unsigned IRQ_COUNT       = 6;
+
+endpackage
