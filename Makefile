@@ -1,0 +1,87 @@
+# ps2_host: lint, test, elab (CI) and format. Run from the repository root.
+SHELL        := /bin/bash
+BUILD        := build
+RTL_F        := rtl/ps2_host.f
+RTL_FILES    := $(shell cat $(RTL_F))
+TOP          := ps2_host
+SV_SOURCES    = $(wildcard rtl/*.sv sva/*.sv tests/*/*.sv tests/*/*.svh tests/unit/*/*.sv tests/unit/*/*.svh)
+
+FORMAT_FLAGS := --indentation_spaces=2 --column_limit=100 --wrap_spaces=2 \
+                --port_declarations_alignment=align --named_port_alignment=align \
+                --module_net_variable_alignment=align --assignment_statement_alignment=align \
+                --case_items_alignment=align --struct_union_members_alignment=align
+
+# Simulation: assertions on, random initial state; never -march=native.
+SIM_FLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                --x-initial unique --x-assign unique -O2 --build-jobs 2 \
+                -CFLAGS -O2 -CFLAGS -Wno-unused
+SIM_PLUSARGS := +verilator+rand+reset+2
+TEST_TIMEOUT := 1500
+
+# Every test directory holds files.f (Verilator options and sources, paths from
+# the repository root, with --top-module) and runs.txt (run name, plusargs).
+TEST_DIRS    := $(patsubst %/files.f,%,$(wildcard tests/unit/*/files.f tests/top/files.f))
+RUN_LINES    := $(foreach d,$(TEST_DIRS),$(shell awk -v d=$(d) '!/^[[:space:]]*(#|$$)/ {print d"@"$$1}' $(d)/runs.txt))
+
+.PHONY: all lint test elab format pnr clean
+all: lint test elab
+
+lint:
+	verilator --lint-only -Wall -f $(RTL_F) flow/lint_waivers.vlt --top-module $(TOP)
+	slang -q --top $(TOP) $(RTL_FILES)
+	@bad=0; for f in $(SV_SOURCES); do \
+	  verible-verilog-format --verify $(FORMAT_FLAGS) $$f > /dev/null 2>&1 || { echo "format: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ]
+	@echo "lint: clean"
+
+format:
+	verible-verilog-format --inplace $(FORMAT_FLAGS) $(or $(FILES),$(SV_SOURCES))
+
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c flow/elab.tcl
+	@echo "elab: clean"
+
+# Release sign-off, outside CI: the stock OpenROAD flow on ASAP7.
+PNR_DIR      := $(abspath $(BUILD)/pnr)
+pnr:
+	mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath flow/config.mk) \
+	  PROJECT_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$$(nproc) $(or $(PNR_TARGET),finish)
+
+define TEST_DIR_RULE
+$(BUILD)/$(1)/obj/sim: $(wildcard rtl/*.sv) $(wildcard sva/*.sv) $(wildcard $(1)/*.sv $(1)/*.svh $(1)/files.f)
+	rm -rf $(BUILD)/$(1)/obj $(BUILD)/$(1).build_failed
+	if ! verilator $(SIM_FLAGS) -f $(1)/files.f --Mdir $(BUILD)/$(1)/obj -o sim > $(BUILD)/$(1).build.log 2>&1; then \
+	  tail -40 $(BUILD)/$(1).build.log; touch $(BUILD)/$(1).build_failed; fi
+endef
+$(foreach d,$(TEST_DIRS),$(shell mkdir -p $(BUILD)/$(d)))
+$(foreach d,$(TEST_DIRS),$(eval $(call TEST_DIR_RULE,$(d))))
+
+# One result file per run: PASS only with exit code 0 and a TEST PASSED line.
+define RUN_RULE
+$(BUILD)/$(word 1,$(subst @, ,$(1)))/$(word 2,$(subst @, ,$(1))).result: $(BUILD)/$(word 1,$(subst @, ,$(1)))/obj/sim
+	@d=$(word 1,$(subst @, ,$(1))); r=$(word 2,$(subst @, ,$(1))); \
+	args=$$$$(awk -v r=$$$$r '$$$$1==r {$$$$1=""; print}' $$$$d/runs.txt); \
+	log=$(BUILD)/$$$$d/$$$$r.log; \
+	if [ -e $(BUILD)/$$$$d.build_failed ] || [ ! -x $(BUILD)/$$$$d/obj/sim ]; then \
+	  echo "FAIL $$$$d $$$$r (build failed)" > $$@; \
+	else \
+	  timeout $(TEST_TIMEOUT) $(BUILD)/$$$$d/obj/sim $(SIM_PLUSARGS) $$$$args > $$$$log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $$$$log && ! grep -q 'TEST FAILED\|%Error\|%Fatal' $$$$log; then \
+	    echo "PASS $$$$d $$$$r" > $$@; else echo "FAIL $$$$d $$$$r (exit $$$$rc)" > $$@; tail -15 $$$$log; fi; \
+	fi; cat $$@
+endef
+$(foreach r,$(RUN_LINES),$(eval $(call RUN_RULE,$(r))))
+RESULTS := $(foreach r,$(RUN_LINES),$(BUILD)/$(word 1,$(subst @, ,$(r)))/$(word 2,$(subst @, ,$(r))).result)
+
+test:
+	rm -f $(RESULTS)
+	$(MAKE) --no-print-directory -k $(RESULTS) || true
+	@cat $(RESULTS) 2>/dev/null | sort > $(BUILD)/test_summary.txt; cat $(BUILD)/test_summary.txt; \
+	runs=$(words $(RESULTS)); pass=$$(grep -c '^PASS' $(BUILD)/test_summary.txt); \
+	fail=$$((runs - pass)); echo "$$pass passed, $$fail failed"; \
+	[ $$runs -gt 0 ] && [ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)

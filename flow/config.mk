@@ -1,0 +1,21 @@
+# OpenROAD flow settings for ps2_host on ASAP7 (make pnr).
+export PLATFORM            = asap7
+export DESIGN_NAME         = ps2_host
+export DESIGN_NICKNAME     = ps2_host
+
+export VERILOG_FILES       = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/ps2_host.f))
+export SDC_FILE            = $(PROJECT_ROOT)/flow/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 45
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60

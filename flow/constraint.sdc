@@ -1,0 +1,20 @@
+# ps2_host timing constraints: one 400 MHz clock (ASAP7 units are ps).
+current_design ps2_host
+
+set clk_period 2500
+create_clock -name pclk -period $clk_period [get_ports pclk]
+set_clock_uncertainty 50 [get_clocks pclk]
+
+# APB inputs and outputs: 20% of the period outside the block on each side.
+set apb_inputs [list psel penable pwrite paddr* pwdata* pstrb* pprot*]
+set_input_delay  [expr $clk_period * 0.2] -clock pclk [get_ports $apb_inputs]
+set_output_delay [expr $clk_period * 0.2] -clock pclk [get_ports {prdata* pready pslverr irq_o ps2_clk_oe_o ps2_data_oe_o}]
+
+# presetn is deasserted synchronously by the SoC's reset synchronizer.
+set_input_delay [expr $clk_period * 0.2] -clock pclk [get_ports presetn]
+
+# The PS/2 pins are asynchronous to pclk and enter only through the
+# synchronizer cells: there is no timing relation to check on them, so they
+# get an input delay for slew and a false path for timing.
+set_input_delay [expr $clk_period * 0.2] -clock pclk [get_ports {ps2_clk_i ps2_data_i}]
+set_false_path -from [get_ports {ps2_clk_i ps2_data_i}]
