@@ -37,9 +37,12 @@ lint:
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) $(or $(FILES),$(SV_SOURCES))
 
+# Yosys's frontend gives an undriven variable an x value without a word, so
+# slang's analysis catches those.
 elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c flow/elab.tcl
+	slang -q --top $(TOP) -Werror=unassigned-variable $(RTL_FILES)
 	@echo "elab: clean"
 
 # Release sign-off, outside CI: the stock OpenROAD flow on ASAP7.
