@@ -402,8 +402,10 @@ Transitions, in priority order, every cycle:
 8. ``RX_FRAME``, ``clk_fall`` on edge 11: stop 0: emit STOP, to
    ``RX_WAIT_QUIET``; else parity bad: emit PARITY, to ``RX_IDLE``; else emit
    the good byte, to ``RX_IDLE``.
-9. ``RX_FRAME``, timeout expired (and no ``clk_fall`` this cycle): emit
-   TIMEOUT with byte 0, to ``RX_WAIT_QUIET``.
+9. ``RX_FRAME``, timeout expired (and this cycle is not the ``clk_fall`` of
+   edge 11, which completes the frame): emit TIMEOUT with byte 0, to
+   ``RX_WAIT_QUIET``. A fall on edges 2 .. 10 in the expiring cycle loses to
+   the timeout, so a stall is never stretched past the bound below.
 
 A stop-bit error and a timeout re-arm on a quiet line, so the receiver never
 takes a mid-frame edge for a start bit and recovers after one corrupted

@@ -189,23 +189,23 @@ module ps2_host_frame_rx
           end
         end
         RX_FRAME: begin
-          if (clk_fall) begin
-            if (stop_edge) begin
-              rx_byte_d.valid = 1'b1;
-              rx_byte_d.data  = data_shift_q;
-              if (data_level != STOP_BIT) begin
-                // Alignment is lost: re-arm only on a quiet line.
-                state_d         = RX_WAIT_QUIET;
-                rx_byte_d.error = 1'b1;
-                rx_byte_d.cause = CAUSE_STOP;
-              end else if (!parity_ok) begin
-                // Alignment is kept, so the next fall is a start bit.
-                state_d         = RX_IDLE;
-                rx_byte_d.error = 1'b1;
-                rx_byte_d.cause = CAUSE_PARITY;
-              end else begin
-                state_d = RX_IDLE;
-              end
+          // A stop edge completes the frame even on the expiring tick; any
+          // other edge loses to the timeout, so a stall is never stretched.
+          if (clk_fall && stop_edge) begin
+            rx_byte_d.valid = 1'b1;
+            rx_byte_d.data  = data_shift_q;
+            if (data_level != STOP_BIT) begin
+              // Alignment is lost: re-arm only on a quiet line.
+              state_d         = RX_WAIT_QUIET;
+              rx_byte_d.error = 1'b1;
+              rx_byte_d.cause = CAUSE_STOP;
+            end else if (!parity_ok) begin
+              // Alignment is kept, so the next fall is a start bit.
+              state_d         = RX_IDLE;
+              rx_byte_d.error = 1'b1;
+              rx_byte_d.cause = CAUSE_PARITY;
+            end else begin
+              state_d = RX_IDLE;
             end
           end else if (timeout_expired) begin
             state_d         = RX_WAIT_QUIET;
