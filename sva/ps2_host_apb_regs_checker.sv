@@ -1,0 +1,175 @@
+// Bound checker of ps2_host_apb_regs: APB4 completer protocol (zero wait
+// states, outputs only in access phases), DATA pop and FLUSH strobes, no data
+// line request, and irq_o as the registered OR of the enabled IRQ sources.
+module ps2_host_apb_regs_checker
+  import ps2_host_pkg::*;
+#(
+  parameter int unsigned FIFO_DEPTH     = 16,
+  parameter int unsigned APB_ADDR_WIDTH = 12
+) (
+  input logic                                         pclk,
+  input logic                                         presetn,
+  input logic                                         psel,
+  input logic                                         penable,
+  input logic                                         pwrite,
+  input logic          [          APB_ADDR_WIDTH-1:0] paddr,
+  input logic          [                        31:0] pwdata,
+  input logic          [                         3:0] pstrb,
+  input logic          [                        31:0] prdata,
+  input logic                                         pready,
+  input logic                                         pslverr,
+  input event_strobe_t                                parser_fifo_event,
+  input logic                                         fifo_regs_valid,
+  input logic          [$clog2(FIFO_DEPTH + 1) - 1:0] fifo_regs_level,
+  input logic                                         fifo_regs_overflow,
+  input tx_status_t                                   tx_regs_status,
+  input logic                                         regs_fifo_pop,
+  input logic                                         regs_fifo_flush,
+  input ps2_config_t                                  regs_active_cfg,
+  input line_req_t                                    regs_frontend_req,
+  input logic                                         regs_rx_inhibit,
+  input tx_request_t                                  regs_tx_request,
+  input logic                                         irq_o
+);
+
+  localparam int unsigned STICKY_COUNT = IRQ_FIFO_LEVEL;
+
+  logic        apb_setup;
+  logic        apb_access;
+  logic [31:0] apb_offset;
+  logic        apb_write_access;
+  logic        data_read_access;
+
+  assign apb_setup        = psel && !penable;
+  assign apb_access       = psel && penable;
+  assign apb_offset       = 32'(paddr) & ~32'h3;
+  assign apb_write_access = apb_access && pwrite;
+  assign data_read_access = apb_access && !pwrite && (apb_offset == 32'(REG_DATA));
+
+  // Shadow of the IRQ registers, built from the ports: W1C and set-wins on
+  // the sticky sources, IRQ_ENABLE and IRQ_LEVEL writes with their clamps.
+  // COMMIT_DONE is set by RELEASE, the first cycle the receiver hold is low.
+  logic [STICKY_COUNT-1:0] sticky_q;
+  logic [   IRQ_COUNT-1:0] enable_q;
+  logic [             8:0] level_q;
+  logic                    rx_inhibit_prev_q;
+  logic                    irq_expected_q;
+  logic [STICKY_COUNT-1:0] sticky_set;
+  logic [STICKY_COUNT-1:0] sticky_clear;
+  logic [   IRQ_COUNT-1:0] irq_status;
+  logic [             8:0] level_merged;
+  logic [             8:0] level_clamped;
+
+  assign sticky_set = {
+    tx_regs_status.error,
+    tx_regs_status.done,
+    rx_inhibit_prev_q && !regs_rx_inhibit,
+    parser_fifo_event.valid && parser_fifo_event.word.error,
+    fifo_regs_overflow
+  };
+  assign sticky_clear = (apb_write_access && (apb_offset == 32'(REG_IRQ_STATUS)) && pstrb[0]) ?
+      pwdata[STICKY_COUNT-1:0] : '0;
+  assign irq_status = {(9'(fifo_regs_level) >= level_q), sticky_q};
+  assign level_merged = {pstrb[1] ? pwdata[8] : level_q[8], pstrb[0] ? pwdata[7:0] : level_q[7:0]};
+  assign level_clamped = (level_merged == 9'd0) ? 9'd1 :
+      (level_merged > 9'(FIFO_DEPTH)) ? 9'(FIFO_DEPTH) : level_merged;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      sticky_q          <= '0;
+      enable_q          <= '0;
+      level_q           <= 9'd1;
+      rx_inhibit_prev_q <= 1'b0;
+      irq_expected_q    <= 1'b0;
+    end else begin
+      sticky_q          <= (sticky_q & ~sticky_clear) | sticky_set;
+      rx_inhibit_prev_q <= regs_rx_inhibit;
+      irq_expected_q    <= |(irq_status & enable_q);
+      if (apb_write_access && (apb_offset == 32'(REG_IRQ_ENABLE)) && pstrb[0]) begin
+        enable_q <= pwdata[IRQ_COUNT-1:0];
+      end
+      if (apb_write_access && (apb_offset == 32'(REG_IRQ_LEVEL))) begin
+        level_q <= level_clamped;
+      end
+    end
+  end
+
+  a_pready_only_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> apb_access)
+  else $error("pready high outside an access phase");
+
+  a_pslverr_only_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> apb_access)
+  else $error("pslverr high outside an access phase");
+
+  a_pready_every_access :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_access |-> pready)
+  else $error("pready low in an access phase (zero wait states)");
+
+  a_access_after_setup :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_setup |=> apb_access)
+  else $error("APB requester: setup phase not followed by an access phase");
+
+  a_prdata_zero_outside_access :
+  assert property (@(posedge pclk) disable iff (!presetn) !apb_access |-> (prdata == 32'h0))
+  else $error("prdata not 0 outside an access phase");
+
+  // With wait states an access phase lasts several cycles; prdata must hold.
+  a_prdata_stable_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_access && !pready |=> $stable(prdata))
+  else $error("prdata changed inside an access phase");
+
+  a_pop_only_valid_data_read :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    regs_fifo_pop |-> data_read_access && $past(
+    apb_setup && fifo_regs_valid
+  ))
+  else $error("regs_fifo_pop outside the access phase of a DATA read whose setup saw a valid head");
+
+  a_pop_every_valid_data_read :
+  assert property (@(posedge pclk) disable iff (!presetn) data_read_access && $past(
+    apb_setup && fifo_regs_valid
+  ) |-> regs_fifo_pop)
+  else $error("DATA read of a valid head did not pop");
+
+  a_flush_only_cmd_write :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    regs_fifo_flush |-> apb_write_access && (apb_offset == 32'(REG_CMD)) && pstrb[0] && pwdata[1])
+  else $error("regs_fifo_flush without a CMD.FLUSH write in an access phase");
+
+  a_flush_every_cmd_write :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    apb_write_access && (apb_offset == 32'(REG_CMD)) && pstrb[0] && pwdata[1] |-> regs_fifo_flush)
+  else $error("CMD.FLUSH write did not flush");
+
+  a_no_data_line_request :
+  assert property (@(posedge pclk) disable iff (!presetn) !regs_frontend_req.data_low)
+  else $error("regs_frontend_req.data_low high: the register file never pulls data");
+
+  a_irq_registered_or :
+  assert property (@(posedge pclk) disable iff (!presetn) irq_o == irq_expected_q)
+  else $error("irq_o is not the previous cycle's OR of enabled IRQ_STATUS bits");
+
+  a_outputs_known :
+  assert property (@(posedge pclk) disable iff (!presetn) !$isunknown(
+    {
+      prdata,
+      pready,
+      pslverr,
+      regs_fifo_pop,
+      regs_fifo_flush,
+      regs_active_cfg,
+      regs_frontend_req,
+      regs_rx_inhibit,
+      regs_tx_request.valid,
+      irq_o
+    }
+  ))
+  else $error("register file output unknown after reset");
+
+endmodule
+
+bind ps2_host_apb_regs ps2_host_apb_regs_checker #(
+  .FIFO_DEPTH    (FIFO_DEPTH),
+  .APB_ADDR_WIDTH(APB_ADDR_WIDTH)
+) u_apb_regs_checker (.*);

@@ -1,0 +1,311 @@
+// Cycle-accurate reference model of the APB register file and its commit
+// controller, written from the specification: register map, APB interface,
+// IRQ rules and commit sequence. One call of outputs() and step() per cycle.
+
+// Everything the register file sees in one cycle (values before the edge).
+typedef struct packed {
+  logic          psel;
+  logic          penable;
+  logic          pwrite;
+  logic [11:0]   paddr;
+  logic [31:0]   pwdata;
+  logic [3:0]    pstrb;
+  line_status_t  line;
+  logic          rx_busy;
+  logic          rx_boundary;
+  event_strobe_t parser_event;
+  ps2_event_t    fifo_head;
+  logic          fifo_valid;
+  logic          fifo_full;
+  logic [8:0]    fifo_level;
+  logic          fifo_overflow;
+  tx_status_t    tx_status;
+} regs_in_t;
+
+// Everything the register file drives in one cycle, except the transmit
+// request, which is checked apart (its cycle is not fixed by the spec).
+typedef struct packed {
+  logic [31:0] prdata;
+  logic        prdata_dont_care;
+  logic        pready;
+  logic        pslverr;
+  logic        fifo_pop;
+  logic        fifo_flush;
+  ps2_config_t active_cfg;
+  line_req_t   frontend_req;
+  logic        rx_inhibit;
+  logic        irq;
+} regs_out_t;
+
+class apb_regs_model;
+  int unsigned          clk_mhz;
+  int unsigned          fifo_depth;
+  int unsigned          glitch_max;
+  int unsigned          timeout_us;
+  int unsigned          inhibit_us;
+  int unsigned          sync_stages;
+
+  // Architectural state.
+  ps2_config_t          shadow;
+  ps2_config_t          active;
+  logic          [ 5:0] irq_enable;
+  logic          [ 8:0] irq_level;
+  logic          [ 4:0] sticky;
+  commit_state_e        state;
+  int unsigned          wait_count;
+  int unsigned          inhibit_ticks;
+
+  // APB output flops and the pop decision taken in the setup phase.
+  logic          [31:0] prdata_q;
+  logic                 prdata_dont_care_q;
+  logic                 pready_q;
+  logic                 pslverr_q;
+  logic                 irq_q;
+  logic                 pop_armed_q;
+
+  // TX_DATA writes waiting to be seen on regs_tx_request.
+  longint               tx_cycle_queue     [$];
+  logic          [ 7:0] tx_data_queue      [$];
+
+  function new(int unsigned clk_mhz, int unsigned fifo_depth, int unsigned glitch_max,
+               int unsigned timeout_us, int unsigned inhibit_us, int unsigned sync_stages);
+    this.clk_mhz     = clk_mhz;
+    this.fifo_depth  = fifo_depth;
+    this.glitch_max  = glitch_max;
+    this.timeout_us  = timeout_us;
+    this.inhibit_us  = inhibit_us;
+    this.sync_stages = sync_stages;
+    reset();
+  endfunction
+
+  function ps2_config_t reset_config();
+    ps2_config_t cfg;
+    cfg            = '0;
+    cfg.glitch_len = glitch_max[7:0];
+    cfg.timeout_us = timeout_us[15:0];
+    return cfg;
+  endfunction
+
+  function void reset();
+    shadow             = reset_config();
+    active             = reset_config();
+    irq_enable         = '0;
+    irq_level          = 9'd1;
+    sticky             = '0;
+    state              = COMMIT_IDLE;
+    wait_count         = 0;
+    inhibit_ticks      = 0;
+    prdata_q           = '0;
+    prdata_dont_care_q = 1'b0;
+    pready_q           = 1'b0;
+    pslverr_q          = 1'b0;
+    irq_q              = 1'b0;
+    pop_armed_q        = 1'b0;
+    tx_cycle_queue.delete();
+    tx_data_queue.delete();
+  endfunction
+
+  static function logic [11:0] word_offset(logic [11:0] paddr);
+    return {paddr[11:2], 2'b00};
+  endfunction
+
+  static function bit is_mapped(logic [11:0] offset);
+    case (offset)
+      REG_ID, REG_PARAM0, REG_PARAM1, REG_CONFIG, REG_ACTIVE, REG_CMD, REG_STATUS,
+      REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_LEVEL, REG_DATA, REG_TX_DATA:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  static function logic [31:0] config_word(ps2_config_t cfg);
+    return {
+      cfg.timeout_us, cfg.glitch_len, 3'b000, cfg.raw_mode, cfg.suppress, cfg.parity, cfg.enable
+    };
+  endfunction
+
+  // Byte-lane merge first, then the clamps of the CONFIG table.
+  function ps2_config_t config_write(ps2_config_t old_cfg, logic [31:0] wdata, logic [3:0] strb);
+    logic        [31:0] merged;
+    ps2_config_t        cfg;
+    merged = config_word(old_cfg);
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) merged[8*lane+:8] = wdata[8*lane+:8];
+    end
+    cfg            = '0;
+    cfg.enable     = merged[0];
+    cfg.parity     = (merged[2:1] == 2'd3) ? PARITY_ODD : parity_sense_e'(merged[2:1]);
+    cfg.suppress   = merged[3];
+    cfg.raw_mode   = merged[4];
+    cfg.glitch_len = (merged[15:8] > glitch_max) ? glitch_max[7:0] : merged[15:8];
+    cfg.timeout_us = (merged[31:16] < 16'd2) ? 16'd2 : merged[31:16];
+    return cfg;
+  endfunction
+
+  function logic [8:0] level_write(logic [8:0] old_level, logic [31:0] wdata, logic [3:0] strb);
+    logic [8:0] merged;
+    merged = old_level;
+    if (strb[0]) merged[7:0] = wdata[7:0];
+    if (strb[1]) merged[8] = wdata[8];
+    if (merged == 9'd0) return 9'd1;
+    if (merged > fifo_depth) return fifo_depth[8:0];
+    return merged;
+  endfunction
+
+  function logic [5:0] irq_status(regs_in_t in);
+    return {(in.fifo_level >= irq_level), sticky};
+  endfunction
+
+  function logic [31:0] status_word(regs_in_t in);
+    logic [31:0] word;
+    word        = '0;
+    word[0]     = !in.fifo_valid;
+    word[1]     = in.fifo_full;
+    word[2]     = in.rx_busy;
+    word[3]     = (state != COMMIT_IDLE);
+    word[4]     = in.tx_status.busy;
+    word[5]     = (state == COMMIT_INHIBIT);
+    word[6]     = in.line.clk_level;
+    word[7]     = in.line.data_level;
+    word[24:16] = in.fifo_level;
+    return word;
+  endfunction
+
+  function logic [31:0] read_value(regs_in_t in);
+    case (word_offset(
+      in.paddr
+    ))
+      REG_ID:         return ID_VALUE;
+      REG_PARAM0:     return {fifo_depth[15:0], clk_mhz[15:0]};
+      REG_PARAM1:     return {inhibit_us[15:0], 4'b0000, sync_stages[3:0], glitch_max[7:0]};
+      REG_CONFIG:     return config_word(shadow);
+      REG_ACTIVE:     return config_word(active);
+      REG_STATUS:     return status_word(in);
+      REG_IRQ_STATUS: return {26'b0, irq_status(in)};
+      REG_IRQ_ENABLE: return {26'b0, irq_enable};
+      REG_IRQ_LEVEL:  return {23'b0, irq_level};
+      REG_DATA:       return in.fifo_valid ? {1'b1, 18'b0, in.fifo_head} : 32'h0;
+      default:        return 32'h0;
+    endcase
+  endfunction
+
+  function regs_out_t outputs(regs_in_t in);
+    regs_out_t        out;
+    logic             access;
+    logic      [11:0] offset;
+    access = in.psel && in.penable;
+    offset = word_offset(in.paddr);
+    out = '0;
+    out.prdata = prdata_q;
+    out.prdata_dont_care = prdata_dont_care_q;
+    out.pready = pready_q;
+    out.pslverr = pslverr_q;
+    out.fifo_pop = access && !in.pwrite && (offset == REG_DATA) && pop_armed_q;
+    out.fifo_flush = access && in.pwrite && (offset == REG_CMD) && in.pstrb[0] && in.pwdata[1];
+    out.active_cfg = active;
+    out.frontend_req.clk_low = (state == COMMIT_INHIBIT);
+    out.frontend_req.data_low = 1'b0;
+    out.rx_inhibit = (state == COMMIT_INHIBIT) || (state == COMMIT_SWAP);
+    out.irq = irq_q;
+    return out;
+  endfunction
+
+  // Advance one clock edge; cycle is the bench's number of this cycle.
+  function void step(regs_in_t in, longint cycle);
+    logic                 setup;
+    logic                 access;
+    logic                 write_access;
+    logic          [11:0] offset;
+    logic                 commit_write;
+    logic          [ 4:0] clear_bits;
+    logic          [ 4:0] set_bits;
+    ps2_config_t          shadow_now;
+    ps2_config_t          active_now;
+    commit_state_e        state_now;
+
+    setup        = in.psel && !in.penable;
+    access       = in.psel && in.penable;
+    offset       = word_offset(in.paddr);
+    write_access = access && in.pwrite && is_mapped(offset);
+    commit_write = write_access && (offset == REG_CMD) && in.pstrb[0] && in.pwdata[0];
+    shadow_now   = shadow;
+    active_now   = active;
+    state_now    = state;
+
+    // Interrupt flop and sticky sources (set wins over a clear).
+    irq_q        = |(irq_status(in) & irq_enable);
+    clear_bits   = 5'b0;
+    if (write_access && (offset == REG_IRQ_STATUS) && in.pstrb[0]) clear_bits = in.pwdata[4:0];
+    set_bits = {
+      in.tx_status.error,
+      in.tx_status.done,
+      (state_now == COMMIT_RELEASE),
+      in.parser_event.valid && in.parser_event.word.error,
+      in.fifo_overflow
+    };
+
+    // APB read path: registered at the end of the setup phase, from the
+    // values of this cycle (before any update below).
+    pready_q = setup;
+    pslverr_q = setup && !is_mapped(offset);
+    prdata_q = (setup && !in.pwrite) ? read_value(in) : 32'h0;
+    prdata_dont_care_q = setup && in.pwrite;
+    pop_armed_q = setup && !in.pwrite && (offset == REG_DATA) && in.fifo_valid;
+
+    sticky = (sticky & ~clear_bits) | set_bits;
+
+    // Register writes, at the end of the access phase.
+    if (write_access) begin
+      case (offset)
+        REG_CONFIG:     shadow = config_write(shadow_now, in.pwdata, in.pstrb);
+        REG_IRQ_ENABLE: if (in.pstrb[0]) irq_enable = in.pwdata[5:0];
+        REG_IRQ_LEVEL:  irq_level = level_write(irq_level, in.pwdata, in.pstrb);
+        REG_TX_DATA:
+        if (in.pstrb[0]) begin
+          tx_cycle_queue.push_back(cycle);
+          tx_data_queue.push_back(in.pwdata[7:0]);
+        end
+        default:        ;
+      endcase
+    end
+
+    // Commit sequence.
+    case (state_now)
+      COMMIT_IDLE: begin
+        if (commit_write) begin
+          state      = COMMIT_WAIT_BOUNDARY;
+          wait_count = active_now.timeout_us - 1;
+        end
+      end
+      COMMIT_WAIT_BOUNDARY: begin
+        if (in.line.us_tick) begin
+          if (in.rx_boundary || (wait_count == 1)) begin
+            state         = COMMIT_INHIBIT;
+            inhibit_ticks = 0;
+          end else begin
+            wait_count = wait_count - 1;
+          end
+        end
+      end
+      COMMIT_INHIBIT: begin
+        if (in.line.us_tick) begin
+          inhibit_ticks = inhibit_ticks + 1;
+          if (inhibit_ticks == inhibit_us) state = COMMIT_SWAP;
+        end
+      end
+      COMMIT_SWAP: begin
+        active = shadow_now;
+        state  = COMMIT_RELEASE;
+      end
+      COMMIT_RELEASE: begin
+        if (commit_write) begin
+          state      = COMMIT_WAIT_BOUNDARY;
+          wait_count = active_now.timeout_us - 1;
+        end else begin
+          state = COMMIT_IDLE;
+        end
+      end
+      default: state = COMMIT_IDLE;
+    endcase
+  endfunction
+endclass
