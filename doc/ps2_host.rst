@@ -480,10 +480,13 @@ any other byte               emit {0, 0, break, extended, byte}; clear flags
 * Typematic-repeat suppression (ACTIVE.SUPPRESS = 1): the parser keeps the
   last make {extended, code}. A make equal to it is dropped (its prefix
   flags are still cleared). A break of that key clears the record. The
-  response bytes 00, AA, EE, FA, FC, FD, FE and FF are never dropped and
-  leave the record unchanged, so two acknowledges in a row both arrive.
-* An error byte from the receiver emits {1, cause, 0, 0, data} (data is 0
-  for TIMEOUT and START) and clears both flags and the last make.
+  response bytes 00, AA, EE, FA, FC, FD, FE and FF, and E1 (the Pause
+  prefix; Pause has no repeat and no break), are never dropped and leave
+  the record unchanged, so two acknowledges in a row both arrive and a
+  second Pause keeps its E1.
+* An error byte from the receiver emits {1, cause, 0, 0, data}, passing on
+  the receiver's data (which is 0 for TIMEOUT and START), and clears both
+  flags and the last make.
 * Raw mode (ACTIVE.RAW = 1), for mice: every good byte is emitted as
   {0, 0, 0, 0, byte}; no prefixes, no suppression; errors as above.
 * The flags are held clear while ENABLE = 0 or RAW = 1; the last make is
