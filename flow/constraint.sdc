@@ -3,7 +3,10 @@ current_design ps2_host
 
 set clk_period 2500
 create_clock -name pclk -period $clk_period [get_ports pclk]
-set_clock_uncertainty 50 [get_clocks pclk]
+# Setup margin for jitter and skew estimate error; hold is a same-edge check
+# that sees no cycle-to-cycle jitter, so it gets the skew margin only.
+set_clock_uncertainty -setup 50 [get_clocks pclk]
+set_clock_uncertainty -hold 20 [get_clocks pclk]
 
 # APB inputs and outputs: 20% of the period outside the block on each side.
 set apb_inputs [list psel penable pwrite paddr* pwdata* pstrb* pprot*]
