@@ -327,8 +327,10 @@ strobes to the receiver, the register file and (later) the transmitter.
 Output enables
 --------------
 
-``ps2_clk_oe_o`` is a flop of (commit clock hold OR transmitter clock low);
-``ps2_data_oe_o`` a flop of the transmitter's data low. Both reset to 0.
+``ps2_clk_oe_o`` is a flop of the OR of the two requests' ``clk_low``
+(commit clock hold, transmitter clock low); ``ps2_data_oe_o`` a flop of the
+OR of their ``data_low`` (the commit controller never pulls data, so in
+practice the transmitter's). Both reset to 0.
 Until the transmitter is built, its request is the idle constant
 ``LINE_REQ_IDLE``.
 
