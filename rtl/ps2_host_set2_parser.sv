@@ -25,6 +25,9 @@ module ps2_host_set2_parser
   localparam logic [7:0] RESP_BAT_FAIL_ALT = 8'hFD;
   localparam logic [7:0] RESP_RESEND = 8'hFE;
   localparam logic [7:0] RESP_KEY_ERROR_SET1 = 8'hFF;
+  // Pause has no typematic repeat and no break code, so its E1 prefix is
+  // exempt like a response: a second Pause press must keep its E1.
+  localparam logic [7:0] PREFIX_PAUSE = 8'hE1;
 
   logic             extended_q;
   logic             extended_d;
@@ -49,7 +52,7 @@ module ps2_host_set2_parser
   logic             decode_byte;
   logic             is_extended_prefix;
   logic             is_break_prefix;
-  logic             is_response;
+  logic             is_exempt;
   logic             code_byte;
   logic             key_make;
   logic             key_break;
@@ -69,17 +72,19 @@ module ps2_host_set2_parser
   assign is_break_prefix = (rx_data == PREFIX_BREAK);
   assign code_byte = decode_byte && !is_extended_prefix && !is_break_prefix;
 
-  assign is_response =
+  // Bytes that are never typematic: the responses and the Pause prefix.
+  assign is_exempt =
     (rx_data == RESP_KEY_ERROR_SET2) || (rx_data == RESP_BAT_PASS) || (rx_data == RESP_ECHO)
     || (rx_data == RESP_ACK) || (rx_data == RESP_BAT_FAIL) || (rx_data == RESP_BAT_FAIL_ALT)
-    || (rx_data == RESP_RESEND) || (rx_data == RESP_KEY_ERROR_SET1);
+    || (rx_data == RESP_RESEND) || (rx_data == RESP_KEY_ERROR_SET1) || (rx_data == PREFIX_PAUSE);
 
-  // Suppression tracks key codes only; response bytes leave the record alone.
+  // Suppression tracks key codes only; exempt bytes are never dropped and
+  // leave the record alone.
   assign record_match =
     record_valid_q && (record_extended_q == extended_q) && (record_code_q == rx_data);
 
-  assign key_make = code_byte && !is_response && !break_q;
-  assign key_break = code_byte && !is_response && break_q;
+  assign key_make = code_byte && !is_exempt && !break_q;
+  assign key_break = code_byte && !is_exempt && break_q;
   assign record_load = key_make && regs_parser_suppress;
   assign repeat_drop = record_load && record_match;
   assign record_release = key_break && record_match;

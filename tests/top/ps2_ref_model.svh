@@ -9,6 +9,7 @@ class ps2_ref_model;
   // Scan codes with a fixed meaning in scan code set 2.
   localparam bit [7:0] CODE_EXTENDED = 8'hE0;
   localparam bit [7:0] CODE_BREAK = 8'hF0;
+  localparam bit [7:0] CODE_PAUSE = 8'hE1;
 
   int unsigned       fifo_depth;
 
@@ -159,6 +160,12 @@ class ps2_ref_model;
     endcase
   endfunction
 
+  // Codes suppression never drops and that leave the typematic record: the
+  // responses, and E1, since Pause has no repeat and no break.
+  function bit is_never_suppressed(bit [7:0] code);
+    return is_response_byte(code) || (code == CODE_PAUSE);
+  endfunction
+
   function void good_byte(bit [7:0] data);
     bit is_break;
     bit is_extended;
@@ -178,7 +185,7 @@ class ps2_ref_model;
     is_break    = break_pending;
     is_extended = extended_pending;
     forget_prefixes();
-    if (cfg_suppress && !is_response_byte(data)) begin
+    if (cfg_suppress && !is_never_suppressed(data)) begin
       if (is_break) begin
         if (last_make_valid && last_make_extended == is_extended && last_make_code == data) begin
           forget_last_make();

@@ -240,6 +240,33 @@ module tb_ref_model;
                     make_ev(8'hAA),
                     make_ev(8'hAA)
                   });
+    // Pause twice with suppression on: E1 is never dropped and leaves the
+    // record, so the second Pause keeps its first E1.
+    start_section(1'b1, PARITY_ODD, 1'b1, 1'b0);
+    send_all('{8'hE1, 8'h14, 8'h77, 8'hE1, 8'hF0, 8'h14, 8'hF0, 8'h77});
+    send_all('{8'hE1, 8'h14, 8'h77, 8'hE1, 8'hF0, 8'h14, 8'hF0, 8'h77});
+    expect_events("Pause twice with suppression on",
+                  '{
+                    make_ev(8'hE1),
+                    make_ev(8'h14),
+                    make_ev(8'h77),
+                    make_ev(8'hE1),
+                    break_ev(8'h14),
+                    break_ev(8'h77),
+                    make_ev(8'hE1),
+                    make_ev(8'h14),
+                    make_ev(8'h77),
+                    make_ev(8'hE1),
+                    break_ev(8'h14),
+                    break_ev(8'h77)
+                  });
+    send_all('{8'hE1, 8'hE1, 8'hE0, 8'hE1, 8'hE0, 8'hE1});
+    expect_events("E1 E1 with suppression on",
+                  '{make_ev(8'hE1), make_ev(8'hE1), ext_make_ev(8'hE1), ext_make_ev(8'hE1)});
+    // E1 between two repeats leaves the record: the second 1C is dropped.
+    send_all('{8'h1C, 8'hE1, 8'h1C, 8'hF0, 8'h1C});
+    expect_events("1C E1 1C with suppression on",
+                  '{make_ev(8'h1C), make_ev(8'hE1), break_ev(8'h1C)});
   endtask
 
   task automatic test_errors_between_prefix_and_code();

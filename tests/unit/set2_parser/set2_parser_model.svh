@@ -1,10 +1,12 @@
 // Reference model of the set 2 prefix parser, written from the specification
 // ("Set 2 prefix parser"): two prefix flags, the last-make record for
-// typematic-repeat suppression, response bytes, raw mode and hold-clear rules.
+// typematic-repeat suppression, response bytes, the Pause prefix, raw mode
+// and hold-clear rules.
 class set2_parser_model;
 
   localparam logic [7:0] PREFIX_EXTENDED = 8'hE0;
   localparam logic [7:0] PREFIX_BREAK = 8'hF0;
+  localparam logic [7:0] PREFIX_PAUSE = 8'hE1;
 
   bit         extended_flag;
   bit         break_flag;
@@ -24,12 +26,18 @@ class set2_parser_model;
     last_make_code     = 8'h00;
   endfunction
 
-  // Device responses are never dropped and never touch the last-make record.
+  // Device responses: acknowledge, resend, echo, self-test results, overrun.
   static function bit is_response(logic [7:0] code);
     case (code)
       8'h00, 8'hAA, 8'hEE, 8'hFA, 8'hFC, 8'hFD, 8'hFE, 8'hFF: return 1'b1;
       default:                                                return 1'b0;
     endcase
+  endfunction
+
+  // Codes that suppression never drops and that never touch the last-make
+  // record: the responses, and E1, since Pause has no repeat and no break.
+  static function bit is_never_suppressed(logic [7:0] code);
+    return is_response(code) || (code == PREFIX_PAUSE);
   endfunction
 
   function bit matches_last_make(bit extended, logic [7:0] code);
@@ -77,7 +85,7 @@ class set2_parser_model;
         result.word.code     = byte_in.data;
         next_extended        = 1'b0;
         next_break           = 1'b0;
-        if (suppress && !is_response(byte_in.data)) begin
+        if (suppress && !is_never_suppressed(byte_in.data)) begin
           if (!break_flag) begin
             if (matches_last_make(extended_flag, byte_in.data)) begin
               result.valid = 1'b0;

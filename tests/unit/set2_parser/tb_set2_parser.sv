@@ -1,6 +1,6 @@
 // Unit test of ps2_host_set2_parser: the reference article's sequences, prefix
-// orders, responses, suppression, errors, raw mode, hold-clear rules, reset and
-// random byte streams, checked every cycle against set2_parser_model.
+// orders, Pause, responses, suppression, errors, raw mode, hold-clear rules,
+// reset and random byte streams, checked every cycle against set2_parser_model.
 module tb_set2_parser;
   import ps2_host_pkg::*;
 
@@ -64,7 +64,7 @@ module tb_set2_parser;
         regs_parser_suppress && !model.break_flag &&
         rx_parser_byte.data != set2_parser_model::PREFIX_EXTENDED &&
         rx_parser_byte.data != set2_parser_model::PREFIX_BREAK &&
-        !set2_parser_model::is_response(
+        !set2_parser_model::is_never_suppressed(
         rx_parser_byte.data
       ) && model.matches_last_make(
         model.extended_flag, rx_parser_byte.data
@@ -292,17 +292,15 @@ module tb_set2_parser;
     run_bytes("E1 alone", '{8'hE1}, '{key_event(1'b0, 1'b0, 8'hE1)});
     run_bytes("E0 E1", '{8'hE0, 8'hE1}, '{key_event(1'b0, 1'b1, 8'hE1)});
     run_bytes("Pause", '{8'hE1, 8'h14, 8'h77, 8'hE1, 8'hF0, 8'h14, 8'hF0, 8'h77}, pause_events);
-    // With suppression the record is now E1; another key's make and break
-    // clears it so that the next Pause is whole again.
+    // E1 never enters the record and the break of 77 clears it: a key
+    // pressed and released between two Pauses is whole.
     if (suppress) begin
       run_bytes("A after Pause", '{KEY_A, 8'hF0, KEY_A},
                 '{key_event(1'b0, 1'b0, KEY_A), key_event(1'b1, 1'b0, KEY_A)});
     end
     run_bytes("Pause back to back", '{8'hE1, 8'h14, 8'h77, 8'hE1, 8'hF0, 8'h14, 8'hF0, 8'h77},
               pause_events, 0);
-    // E1 is a make code like any other: a Pause right after a Pause, with
-    // suppression, loses its first E1 as a repeat of the recorded E1.
-    if (suppress) void'(pause_events.pop_front());
+    // A Pause right after a Pause is whole too, with or without suppression.
     run_bytes("Pause after Pause", '{8'hE1, 8'h14, 8'h77, 8'hE1, 8'hF0, 8'h14, 8'hF0, 8'h77},
               pause_events, 1);
     run_bytes("A after Pause", '{KEY_A, 8'hF0, KEY_A},
@@ -330,6 +328,70 @@ module tb_set2_parser;
                 key_event(1'b0, 1'b0, 8'hFE)
               },
               0);
+  endtask
+
+  // With suppression on, E1 is never dropped and leaves the record: a second
+  // Pause keeps its first E1. Expected events written out from the rule.
+  task automatic test_e1_never_suppressed();
+    for (int unsigned gap = 0; gap < 3; gap += 2) begin
+      run_bytes($sformatf("Pause twice (suppress 1, gap %0d)", gap),
+                '{
+                  8'hE1,
+                  8'h14,
+                  8'h77,
+                  8'hE1,
+                  8'hF0,
+                  8'h14,
+                  8'hF0,
+                  8'h77,
+                  8'hE1,
+                  8'h14,
+                  8'h77,
+                  8'hE1,
+                  8'hF0,
+                  8'h14,
+                  8'hF0,
+                  8'h77
+                },
+                '{
+                  key_event(1'b0, 1'b0, 8'hE1),
+                  key_event(1'b0, 1'b0, 8'h14),
+                  key_event(1'b0, 1'b0, 8'h77),
+                  key_event(1'b0, 1'b0, 8'hE1),
+                  key_event(1'b1, 1'b0, 8'h14),
+                  key_event(1'b1, 1'b0, 8'h77),
+                  key_event(1'b0, 1'b0, 8'hE1),
+                  key_event(1'b0, 1'b0, 8'h14),
+                  key_event(1'b0, 1'b0, 8'h77),
+                  key_event(1'b0, 1'b0, 8'hE1),
+                  key_event(1'b1, 1'b0, 8'h14),
+                  key_event(1'b1, 1'b0, 8'h77)
+                },
+                gap);
+      run_bytes($sformatf("E1 E1 (suppress 1, gap %0d)", gap), '{8'hE1, 8'hE1},
+                '{key_event(1'b0, 1'b0, 8'hE1), key_event(1'b0, 1'b0, 8'hE1)}, gap);
+      run_bytes($sformatf("E0 E1 E0 E1 (suppress 1, gap %0d)", gap), '{8'hE0, 8'hE1, 8'hE0, 8'hE1},
+                '{key_event(1'b0, 1'b1, 8'hE1), key_event(1'b0, 1'b1, 8'hE1)}, gap);
+      // E1 between two repeats leaves the record: the second A is dropped.
+      run_bytes(
+        $sformatf("A E1 A, release A (suppress 1, gap %0d)", gap),
+        '{KEY_A, 8'hE1, KEY_A, 8'hF0, KEY_A},
+        '{key_event(1'b0, 1'b0, KEY_A), key_event(1'b0, 1'b0, 8'hE1), key_event(1'b1, 1'b0, KEY_A)},
+        gap);
+    end
+  endtask
+
+  // An error event passes on the receiver's data as it is, for every cause.
+  task automatic test_error_passes_data();
+    for (int cause_index = 0; cause_index < 4; cause_index++) begin
+      ps2_cause_e cause;
+      cause = ps2_cause_e'(cause_index);
+      run_inputs(
+        $sformatf("<error %s data A5> passes the data", cause.name()),
+        '{error_byte(cause, 8'hA5), good_byte(KEY_A), good_byte(8'hF0), good_byte(KEY_A)},
+        '{error_event(cause, 8'hA5), key_event(1'b0, 1'b0, KEY_A), key_event(1'b1, 1'b0, KEY_A)},
+        0);
+    end
   endtask
 
   // A response between two repeats leaves the record: the second A is dropped.
@@ -829,6 +891,8 @@ module tb_set2_parser;
     end
     configure(1'b1, 1'b0, 1'b1);
     test_response_keeps_record();
+    test_e1_never_suppressed();
+    test_error_passes_data();
     test_error_clears_last_make();
     test_raw_mode(1'b0);
     test_raw_mode(1'b1);
