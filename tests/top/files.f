@@ -1,0 +1,22 @@
+--top-module tb_ps2_host
+--timescale 1ps/1ps
++incdir+tests/top
+rtl/ps2_host_pkg.sv
+rtl/ps2_host_sync_cell.sv
+rtl/ps2_host_line_frontend.sv
+rtl/ps2_host_frame_rx.sv
+rtl/ps2_host_set2_parser.sv
+rtl/ps2_host_ram_1w1r.sv
+rtl/ps2_host_event_fifo.sv
+rtl/ps2_host_commit_ctrl.sv
+rtl/ps2_host_apb_regs.sv
+rtl/ps2_host.sv
+sva/ps2_host_line_frontend_checker.sv
+sva/ps2_host_frame_rx_checker.sv
+sva/ps2_host_set2_parser_checker.sv
+sva/ps2_host_event_fifo_checker.sv
+sva/ps2_host_commit_ctrl_checker.sv
+sva/ps2_host_apb_regs_checker.sv
+tests/top/ps2_tb_pkg.sv
+tests/top/ps2_line_trace.sv
+tests/top/tb_ps2_host.sv

@@ -1,0 +1,165 @@
+// Interfaces of the top-level testbench: the APB4 requester side and the two
+// PS/2 lines (open-drain wired-AND, glitch overlay, and the per-cycle monitors
+// that define the specification's measurement points).
+`ifndef PS2_TB_IFS_SVH
+`define PS2_TB_IFS_SVH
+
+interface ps2_apb_if
+  import ps2_tb_params_pkg::*;
+(
+  input logic pclk
+);
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic            [11:0] paddr;
+  logic            [31:0] pwdata;
+  logic            [ 3:0] pstrb;
+  logic            [ 2:0] pprot;
+  logic            [31:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic                   irq;
+  logic                   presetn;
+  // Cycle index: the value during the cycle that follows posedge number n.
+  longint unsigned        cycle;
+  int unsigned            idle_output_errors;
+
+  initial begin
+    cycle              = 0;
+    idle_output_errors = 0;
+  end
+
+  always @(posedge pclk) begin
+    cycle <= cycle + 1;
+    // Outside an access phase the completer drives pready, pslverr and prdata to 0.
+    if (presetn === 1'b1 && !(psel && penable) && (pready || pslverr || prdata != 32'h0)) begin
+      idle_output_errors <= idle_output_errors + 1;
+      $display(
+        "ERROR: %0t: cycle %0d: APB outputs not 0 outside an access phase: pready %b pslverr %b prdata 0x%08h",
+        $time, cycle, pready, pslverr, prdata);
+    end
+  end
+endinterface
+
+interface ps2_line_if
+  import ps2_tb_params_pkg::*;
+(
+  input logic pclk
+);
+  logic presetn;
+  // Device side of the open-drain lines: 1 pulls the line low.
+  logic dev_clk_low;
+  logic dev_data_low;
+  // Noise overlay on the host's input pins (XOR), shorter than the filter.
+  logic clk_glitch;
+  logic data_glitch;
+  // The block's output enables.
+  logic clk_oe;
+  logic data_oe;
+  // Bus levels (wired-AND of both drivers with the pull-up) and pin levels.
+  logic bus_clk;
+  logic bus_data;
+  logic pin_clk;
+  logic pin_data;
+  // Static initial value (applied before any initial block), so the line
+  // trace never sees a random 1 at time 0 and opens no file in other runs.
+  logic trace_enable = 1'b0;
+
+  assign bus_clk  = !(dev_clk_low || clk_oe);
+  assign bus_data = !(dev_data_low || data_oe);
+  assign pin_clk  = bus_clk ^ clk_glitch;
+  assign pin_data = bus_data ^ data_glitch;
+
+  longint unsigned       cycle;
+  longint unsigned       watchdog_limit;
+  // Filter length the settled-edge tracker applies: the ACTIVE value, which
+  // changes in the cycle a commit releases the clock.
+  int unsigned           glitch_len_active;
+  int unsigned           glitch_len_next;
+
+  // Settled clock edges on the synchronizer output: a run of the new level
+  // that lasted max(L, 1) cycles; the edge's cycle is the run's first cycle.
+  logic            [7:0] sync_clk_q;
+  bit                    settled_clk;
+  int unsigned           run_len;
+  longint unsigned       run_start;
+  int unsigned           settled_fall_count;
+  int unsigned           settled_rise_count;
+  longint unsigned       last_settled_fall_cycle;
+
+  // Clock output enable history (commit holds).
+  bit                    oe_q;
+  int unsigned           oe_rise_count;
+  int unsigned           oe_fall_count;
+  longint unsigned       oe_rise_cycle;
+  longint unsigned       oe_fall_cycle;
+  int unsigned           data_oe_errors;
+
+  initial begin
+    cycle          = 0;
+    watchdog_limit = 64'd4_000_000;
+    dev_clk_low    = 1'b0;
+    dev_data_low   = 1'b0;
+    clk_glitch     = 1'b0;
+    data_glitch    = 1'b0;
+    data_oe_errors = 0;
+  end
+
+  always @(posedge pclk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $display("TEST FAILED: watchdog: cycle limit %0d reached at %0t", watchdog_limit, $time);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Values read here are those of the cycle that ends at this edge (cycle).
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      sync_clk_q <= '1;
+      settled_clk       = 1'b1;
+      run_len           = 0;
+      oe_q              = 1'b0;
+      glitch_len_active = TB_GLITCH_MAX;
+      glitch_len_next   = TB_GLITCH_MAX;
+    end else begin
+      int unsigned filter_cycles;
+      if (oe_q && !clk_oe) begin
+        oe_fall_count++;
+        oe_fall_cycle     = cycle;
+        glitch_len_active = glitch_len_next;
+      end
+      if (!oe_q && clk_oe) begin
+        oe_rise_count++;
+        oe_rise_cycle = cycle;
+      end
+      oe_q = clk_oe;
+      if (data_oe) begin
+        data_oe_errors++;
+      end
+      filter_cycles = (glitch_len_active == 0) ? 1 : glitch_len_active;
+      if (sync_clk_q[TB_SYNC_STAGES-1] == settled_clk) begin
+        run_len = 0;
+      end else begin
+        if (run_len == 0) begin
+          run_start = cycle;
+        end
+        run_len++;
+        if (run_len >= filter_cycles) begin
+          settled_clk = sync_clk_q[TB_SYNC_STAGES-1];
+          run_len     = 0;
+          if (!settled_clk) begin
+            settled_fall_count++;
+            last_settled_fall_cycle = run_start;
+          end else begin
+            settled_rise_count++;
+          end
+        end
+      end
+      sync_clk_q <= {sync_clk_q[6:0], pin_clk};
+    end
+  end
+endinterface
+
+`endif
