@@ -594,6 +594,12 @@ States: ``COMMIT_IDLE`` -> ``COMMIT_WAIT_BOUNDARY`` -> ``COMMIT_INHIBIT`` ->
 * ``COMMIT_RELEASE``, one cycle: COMMIT_DONE is set (visible the next cycle);
   to ``COMMIT_IDLE``, or to ``COMMIT_WAIT_BOUNDARY`` on a new COMMIT write.
 * A full FIFO does not block a commit. The prefix parser's state is kept.
+* The forced path comes only when the line has not been quiet for the whole
+  wait. A forced hold that lands in the 20 us between a stop edge and the
+  device's retest of the clock (reference article, section 6, step 9) makes
+  the device resend a byte the receiver has already taken, so that byte
+  arrives twice; that is the protocol's, and the boundary path never does
+  it.
 * Bound: from w to the pin's release with the new settings active, at most
   (TIMEOUT_US - 1 + INHIBIT_US) x CLK_MHZ + 2 cycles, within the target of
   (TIMEOUT_US + INHIBIT_US) x CLK_MHZ (TIMEOUT_US of the ACTIVE set at w).
