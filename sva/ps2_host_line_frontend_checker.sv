@@ -99,9 +99,9 @@ module ps2_host_line_frontend_checker
 
   a_data_oe_registered :
   assert property (@(posedge pclk) disable iff (!presetn) armed_q |-> ps2_data_oe_o == $past(
-    tx_frontend_req.data_low
+    regs_frontend_req.data_low || tx_frontend_req.data_low
   ))
-  else $error("ps2_data_oe_o is not the previous cycle's transmitter data request");
+  else $error("ps2_data_oe_o is not the previous cycle's data request of either side");
 
   a_outputs_known :
   assert property (@(posedge pclk) disable iff (!presetn) !$isunknown(

@@ -25,11 +25,11 @@ module ps2_host_set2_parser_checker
   assign byte_is_error = rx_parser_byte.error;
   assign byte_is_prefix = !regs_parser_raw &&
       (rx_parser_byte.data == PREFIX_EXTENDED || rx_parser_byte.data == PREFIX_BREAK);
-  // Responses are never dropped by suppression.
+  // Responses and the Pause prefix E1 are never dropped by suppression.
   always_comb begin
     case (rx_parser_byte.data)
-      8'h00, 8'hAA, 8'hEE, 8'hFA, 8'hFC, 8'hFD, 8'hFE, 8'hFF: byte_is_response = 1'b1;
-      default:                                                byte_is_response = 1'b0;
+      8'h00, 8'hAA, 8'hE1, 8'hEE, 8'hFA, 8'hFC, 8'hFD, 8'hFE, 8'hFF: byte_is_response = 1'b1;
+      default:                                                       byte_is_response = 1'b0;
     endcase
   end
 

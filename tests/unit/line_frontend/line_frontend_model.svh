@@ -1,6 +1,7 @@
 // Cycle model of the line front end, written from the specification: the
 // synchronizer chain (reset to 1), the glitch filter pseudo-code, the edge
-// strobes of the filtered clock and the two OE flops.
+// strobes of the filtered clock and the two OE flops (each the OR of both
+// requests).
 class line_frontend_model;
   int unsigned sync_stages;
   bit          sync_clk_q   [];
@@ -69,6 +70,6 @@ class line_frontend_model;
     sync_clk_q[0]  = pin_clk;
     sync_data_q[0] = pin_data;
     clk_oe_q       = regs_req.clk_low | tx_req.clk_low;
-    data_oe_q      = tx_req.data_low;
+    data_oe_q      = regs_req.data_low | tx_req.data_low;
   endfunction
 endclass

@@ -29,12 +29,16 @@ module tb_line_frontend;
   longint            cycle;
   bit                requests_run;
   bit                requests_busy;
+  // Cycles in which one request alone asks for data low: each must set the
+  // data OE on its own.
+  int unsigned       regs_only_data_low;
+  int unsigned       tx_only_data_low;
 
   // Per-instance counters of filtered level changes, for the directed checks.
-  int unsigned       clk_changes      [NUM_DUTS];
-  int unsigned       data_changes     [NUM_DUTS];
-  int unsigned       tick_runs        [NUM_DUTS];
-  realtime           first_change_time[NUM_DUTS];
+  int unsigned       clk_changes        [NUM_DUTS];
+  int unsigned       data_changes       [NUM_DUTS];
+  int unsigned       tick_runs          [NUM_DUTS];
+  realtime           first_change_time  [NUM_DUTS];
 
   function automatic int unsigned clamp_len(int unsigned len, int unsigned limit);
     return (len > limit) ? limit : len;
@@ -225,24 +229,32 @@ module tb_line_frontend;
     repeat (count) @(negedge pclk);
   endtask
 
-  // Random OE requests; each value is held one to eight cycles.
+  // Random OE requests, both fields of both requests; each value is held one
+  // to eight cycles.
   task automatic drive_requests();
     requests_busy = 1'b1;
     while (requests_run) begin
       @(negedge pclk);
       if ($urandom_range(7) == 0) begin
-        regs_req.clk_low = 1'($urandom);
-        tx_req           = line_req_t'($urandom);
+        regs_req = line_req_t'($urandom);
+        tx_req   = line_req_t'($urandom);
       end else if ($urandom_range(3) == 0) begin
-        regs_req.clk_low = 1'($urandom);
-        tx_req           = line_req_t'($urandom);
+        regs_req = line_req_t'($urandom);
+        tx_req   = line_req_t'($urandom);
         @(negedge pclk);
-        regs_req.clk_low = 1'($urandom);
-        tx_req           = line_req_t'($urandom);
+        regs_req = line_req_t'($urandom);
+        tx_req   = line_req_t'($urandom);
       end
     end
     requests_busy = 1'b0;
   endtask
+
+  always @(posedge pclk) begin
+    if (presetn) begin
+      if (regs_req.data_low && !tx_req.data_low) regs_only_data_low++;
+      if (!regs_req.data_low && tx_req.data_low) tx_only_data_low++;
+    end
+  end
 
   // Asserts reset at a random point inside a cycle, checks the outputs at
   // once, holds it a few cycles and releases it after a falling clock edge.
@@ -445,17 +457,19 @@ module tb_line_frontend;
   endtask
 
   initial begin
-    errors        = 0;
-    checks        = 0;
-    cycle         = 0;
-    presetn       = 1'b1;
-    ps2_clk_i     = 1'b1;
-    ps2_data_i    = 1'b1;
-    glitch_len    = 8'(GLITCH_MAX_ALL);
-    regs_req      = LINE_REQ_IDLE;
-    tx_req        = LINE_REQ_IDLE;
-    requests_run  = 1'b1;
-    requests_busy = 1'b0;
+    errors             = 0;
+    checks             = 0;
+    cycle              = 0;
+    presetn            = 1'b1;
+    ps2_clk_i          = 1'b1;
+    ps2_data_i         = 1'b1;
+    glitch_len         = 8'(GLITCH_MAX_ALL);
+    regs_req           = LINE_REQ_IDLE;
+    tx_req             = LINE_REQ_IDLE;
+    requests_run       = 1'b1;
+    requests_busy      = 1'b0;
+    regs_only_data_low = 0;
+    tx_only_data_low   = 0;
     for (int i = 0; i < NUM_DUTS; i++) begin
       clk_changes[i]  = 0;
       data_changes[i] = 0;
@@ -515,6 +529,11 @@ module tb_line_frontend;
     requests_run = 1'b0;
     wait (!requests_busy);
     wait_cycles(10);
+    check(regs_only_data_low > 0 && tx_only_data_low > 0, $sformatf(
+          "data low requested by one side alone: regs %0d cycles, tx %0d cycles, expected both > 0",
+          regs_only_data_low,
+          tx_only_data_low
+          ));
     $display("%t checks %0d errors %0d", $realtime, checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,173 @@
+// Bound assertions for ps2_host_frame_rx: no byte strobe while held or
+// disabled, at most one strobe per armed start, the timeout against the stop
+// edge on the expiring tick, legal states, busy and boundary consistent with
+// the state, known outputs.
+module ps2_host_frame_rx_checker
+  import ps2_host_pkg::*;
+(
+  input logic                pclk,
+  input logic                presetn,
+  input line_status_t        frontend_line_status,
+  input logic                regs_rx_enable,
+  input logic         [15:0] regs_rx_timeout_us,
+  input logic                regs_rx_inhibit,
+  input logic                tx_rx_inhibit,
+  input rx_byte_t            rx_parser_byte,
+  input logic                rx_regs_busy,
+  input logic                rx_regs_boundary,
+  input rx_state_e           state_q
+);
+
+  localparam logic [3:0] EDGE_START = 4'd1;
+  localparam logic [3:0] EDGES_BEFORE_STOP = 4'd10;
+
+  // The frame's own timeout count and edge count, kept here from the
+  // specification: loaded in every cycle outside RX_FRAME, so the start edge's
+  // cycle loads ACTIVE.TIMEOUT_US; decremented on each tick inside the frame.
+  logic [15:0] frame_ticks_left_q;
+  logic [ 3:0] frame_edges_q;
+  logic        frame_expiring;
+  logic        frame_stop_edge;
+  logic        rx_released;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      frame_ticks_left_q <= '0;
+      frame_edges_q      <= '0;
+    end else if (state_q != RX_FRAME) begin
+      frame_ticks_left_q <= regs_rx_timeout_us;
+      frame_edges_q      <= EDGE_START;
+    end else begin
+      if (frontend_line_status.us_tick && frame_ticks_left_q != '0) begin
+        frame_ticks_left_q <= frame_ticks_left_q - 16'd1;
+      end
+      if (frontend_line_status.clk_fall) begin
+        frame_edges_q <= frame_edges_q + 4'd1;
+      end
+    end
+  end
+
+  assign frame_expiring = state_q == RX_FRAME && frontend_line_status.us_tick &&
+      frame_ticks_left_q == '0;
+  assign frame_stop_edge = state_q == RX_FRAME && frontend_line_status.clk_fall &&
+      frame_edges_q == EDGES_BEFORE_STOP;
+  assign rx_released = regs_rx_enable && !regs_rx_inhibit && !tx_rx_inhibit;
+
+  // A falling clock edge taken in RX_IDLE (a start edge) since the last strobe:
+  // every strobe ends the frame that such an edge began.
+  logic start_seen_q;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      start_seen_q <= 1'b0;
+    end else if (state_q == RX_IDLE && frontend_line_status.clk_fall) begin
+      start_seen_q <= 1'b1;
+    end else if (rx_parser_byte.valid) begin
+      start_seen_q <= 1'b0;
+    end
+  end
+
+  // The strobe is registered: the cycle that decided it had the hold low and
+  // the receiver enabled.
+  a_no_strobe_when_held :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_parser_byte.valid |-> $past(
+    !regs_rx_inhibit && !tx_rx_inhibit && regs_rx_enable
+  ))
+  else $error("rx_parser_byte.valid after a cycle with the hold high or the receiver disabled");
+
+  a_no_strobe_in_held_or_off :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    rx_parser_byte.valid |-> state_q != RX_HELD && state_q != RX_OFF)
+  else $error("rx_parser_byte.valid in state %s", state_q.name());
+
+  a_one_strobe_per_frame :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_parser_byte.valid |-> start_seen_q)
+  else $error("rx_parser_byte.valid without a start edge taken since the last strobe");
+
+  // A fall on edges 2 .. 10 in the expiring cycle does not delay the timeout.
+  a_timeout_on_expiring_tick :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    frame_expiring && !frame_stop_edge && rx_released |=>
+      rx_parser_byte.valid && rx_parser_byte.error && rx_parser_byte.cause == CAUSE_TIMEOUT &&
+      rx_parser_byte.data == 8'h00 && state_q == RX_WAIT_QUIET)
+  else $error("expiring tick in RX_FRAME without a TIMEOUT strobe and RX_WAIT_QUIET next");
+
+  a_stop_edge_beats_timeout :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    frame_stop_edge && rx_released |=>
+      rx_parser_byte.valid && !(rx_parser_byte.error && rx_parser_byte.cause == CAUSE_TIMEOUT))
+  else $error("stop edge gave no byte or a TIMEOUT");
+
+  a_timeout_only_on_expiry :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    rx_parser_byte.valid && rx_parser_byte.error && rx_parser_byte.cause == CAUSE_TIMEOUT |->
+      $past(
+    frame_expiring && !frame_stop_edge
+  ))
+  else $error("TIMEOUT strobe not one cycle after the expiring tick of a frame");
+
+  a_strobe_one_cycle :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    rx_parser_byte.valid |=> !rx_parser_byte.valid)
+  else $error("rx_parser_byte.valid high two cycles in a row");
+
+  a_strobe_after_edge_or_tick :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_parser_byte.valid |-> $past(
+    frontend_line_status.clk_fall || frontend_line_status.us_tick
+  ))
+  else $error("rx_parser_byte.valid not one cycle after a clock fall or a tick");
+
+  a_state_legal :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    state_q inside {RX_OFF, RX_WAIT_QUIET, RX_WAIT_HIGH, RX_IDLE, RX_FRAME, RX_HELD})
+  else $error("illegal receiver state %0d", state_q);
+
+  a_busy_is_frame :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_regs_busy == (state_q == RX_FRAME))
+  else $error("rx_regs_busy %0d in state %s", rx_regs_busy, state_q.name());
+
+  a_boundary_outside_frame :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_regs_boundary |-> state_q != RX_FRAME)
+  else $error("rx_regs_boundary inside a frame");
+
+  a_boundary_needs_high_clock :
+  assert property (@(posedge pclk) disable iff (!presetn) rx_regs_boundary |-> $past(
+    frontend_line_status.clk_level
+  ))
+  else $error("rx_regs_boundary right after a cycle with the clock low");
+
+  a_outputs_known :
+  assert property (@(posedge pclk) disable iff (!presetn) !$isunknown(
+    {rx_parser_byte.valid, rx_regs_busy, rx_regs_boundary, state_q}
+  ) && (!rx_parser_byte.valid || !$isunknown(
+    rx_parser_byte
+  )))
+  else $error("receiver output unknown out of reset");
+
+  // Checked from the second edge inside reset, when every flop has seen it.
+  a_reset_values :
+  assert property (@(posedge pclk)
+    !presetn ##1 !presetn |-> !rx_parser_byte.valid && !rx_regs_busy && state_q == RX_OFF)
+  else
+    $error(
+      "receiver in reset: valid %0d busy %0d state %s",
+      rx_parser_byte.valid,
+      rx_regs_busy,
+      state_q.name()
+    );
+
+endmodule
+
+bind ps2_host_frame_rx ps2_host_frame_rx_checker u_frame_rx_checker (
+  .pclk                (pclk),
+  .presetn             (presetn),
+  .frontend_line_status(frontend_line_status),
+  .regs_rx_enable      (regs_rx_enable),
+  .regs_rx_timeout_us  (regs_rx_timeout_us),
+  .regs_rx_inhibit     (regs_rx_inhibit),
+  .tx_rx_inhibit       (tx_rx_inhibit),
+  .rx_parser_byte      (rx_parser_byte),
+  .rx_regs_busy        (rx_regs_busy),
+  .rx_regs_boundary    (rx_regs_boundary),
+  .state_q             (state_q)
+);

@@ -1,0 +1,134 @@
+// Cycle model of the frame receiver, written from the specification: the
+// state list, the transitions in priority order (the stop edge before the
+// timeout, the timeout before any other edge), the timeout and quiet timers
+// and the registered byte strobe.
+class frame_rx_model;
+  localparam int unsigned LAST_EDGE = 11;
+  localparam int unsigned PARITY_EDGE = 10;
+
+  rx_state_e         state_q;
+  int unsigned       edge_q;
+  bit          [7:0] data_q;
+  bit                parity_q;
+  int unsigned       timeout_q;
+  int unsigned       quiet_q;
+  rx_byte_t          byte_q;
+
+  function new();
+    reset();
+  endfunction
+
+  // Reset leaves the receiver off and the line not quiet: arming after reset
+  // needs LINE_QUIET_US of high clock like any other arming on a quiet line.
+  function void reset();
+    state_q   = RX_OFF;
+    edge_q    = 0;
+    data_q    = '0;
+    parity_q  = 1'b0;
+    timeout_q = 0;
+    quiet_q   = LINE_QUIET_US;
+    byte_q    = '0;
+  endfunction
+
+  function bit busy();
+    return state_q == RX_FRAME;
+  endfunction
+
+  function bit boundary();
+    return (quiet_q == 0) && (state_q != RX_FRAME);
+  endfunction
+
+  static function bit parity_bad(parity_sense_e sense, bit [7:0] data, bit parity);
+    bit ones_odd;
+    ones_odd = ^{data, parity};
+    case (sense)
+      PARITY_ODD:  return !ones_odd;
+      PARITY_EVEN: return ones_odd;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  static function rx_byte_t emit(bit error, ps2_cause_e cause, bit [7:0] data);
+    rx_byte_t result;
+    result.valid = 1'b1;
+    result.error = error;
+    result.cause = cause;
+    result.data  = data;
+    return result;
+  endfunction
+
+  // One clock edge with the inputs sampled at that edge.
+  function void step(line_status_t line_status, bit enable, parity_sense_e parity,
+                     bit [15:0] timeout_us, bit hold);
+    rx_state_e   next_state;
+    rx_byte_t    next_byte;
+    int unsigned next_timeout;
+    next_state   = state_q;
+    next_byte    = '0;
+    next_timeout = timeout_q;
+    if (state_q == RX_FRAME && line_status.us_tick && timeout_q != 0) begin
+      next_timeout = timeout_q - 1;
+    end
+    if (hold) begin
+      next_state = RX_HELD;
+    end else if (!enable) begin
+      next_state = RX_OFF;
+    end else begin
+      case (state_q)
+        RX_OFF:        next_state = RX_WAIT_QUIET;
+        RX_HELD:       next_state = RX_WAIT_HIGH;
+        RX_WAIT_HIGH:  if (line_status.clk_level) next_state = RX_IDLE;
+        RX_WAIT_QUIET: if (quiet_q == 0) next_state = RX_IDLE;
+        RX_IDLE: begin
+          if (line_status.clk_fall) begin
+            if (!line_status.data_level) begin
+              next_state   = RX_FRAME;
+              edge_q       = 1;
+              next_timeout = timeout_us;
+            end else begin
+              next_byte  = emit(1'b1, CAUSE_START, 8'h00);
+              next_state = RX_WAIT_QUIET;
+            end
+          end
+        end
+        RX_FRAME: begin
+          // The stop edge completes the frame even on the expiring tick; any
+          // other fall in that cycle loses to the timeout, so a stall never
+          // outlasts TIMEOUT_US + 1 us.
+          if (line_status.clk_fall && edge_q + 1 == LAST_EDGE) begin
+            edge_q++;
+            if (!line_status.data_level) begin
+              next_byte  = emit(1'b1, CAUSE_STOP, data_q);
+              next_state = RX_WAIT_QUIET;
+            end else if (parity_bad(parity, data_q, parity_q)) begin
+              next_byte  = emit(1'b1, CAUSE_PARITY, data_q);
+              next_state = RX_IDLE;
+            end else begin
+              next_byte  = emit(1'b0, CAUSE_PARITY, data_q);
+              next_state = RX_IDLE;
+            end
+          end else if (line_status.us_tick && timeout_q == 0) begin
+            next_byte  = emit(1'b1, CAUSE_TIMEOUT, 8'h00);
+            next_state = RX_WAIT_QUIET;
+          end else if (line_status.clk_fall) begin
+            edge_q++;
+            if (edge_q < PARITY_EDGE) begin
+              data_q[edge_q-2] = line_status.data_level;
+            end else begin
+              parity_q = line_status.data_level;
+            end
+          end
+        end
+        default:       next_state = state_q;
+      endcase
+    end
+    if (!line_status.clk_level) begin
+      quiet_q = LINE_QUIET_US;
+    end else if (line_status.us_tick && quiet_q != 0) begin
+      quiet_q = quiet_q - 1;
+    end
+    state_q   = next_state;
+    byte_q    = next_byte;
+    timeout_q = next_timeout;
+  endfunction
+endclass

@@ -1,0 +1,948 @@
+// Unit test of ps2_host_frame_rx, driven with a line_status_t stream (a tick
+// every tick_cycles cycles, filtered levels and edge strobes) and checked every
+// cycle against frame_rx_model, plus directed expectations for each scenario.
+module tb_frame_rx;
+  import ps2_host_pkg::*;
+
+  `include "frame_rx_model.svh"
+
+  localparam realtime CLK_HALF = 5ns;
+  localparam longint WATCHDOG_CYCLES = 40_000_000;
+  localparam int unsigned RANDOM_FRAMES_DEFAULT = 1500;
+  localparam int unsigned TICK_CYCLES_DEFAULT = 5;
+  localparam int unsigned SLOW_TIMEOUT_US = 1000;
+  localparam int unsigned FAST_TIMEOUT_US = 30;
+  localparam int unsigned FRAME_BITS = 11;
+
+  typedef enum int {
+    OUT_NONE,
+    OUT_GOOD,
+    OUT_PARITY,
+    OUT_STOP,
+    OUT_START,
+    OUT_TIMEOUT
+  } outcome_e;
+
+  typedef struct {
+    longint     cycle;
+    bit         error;
+    ps2_cause_e cause;
+    bit [7:0]   data;
+  } observed_t;
+
+  // Actions scheduled on the falling edge of frame edge hook_edge.
+  typedef enum int {
+    HOOK_NONE,
+    HOOK_HOLD_REGS,
+    HOOK_HOLD_TX,
+    HOOK_DISABLE,
+    HOOK_RESET
+  } hook_e;
+
+  logic                 pclk;
+  logic                 presetn;
+  line_status_t         line_status;
+  logic                 regs_rx_enable;
+  parity_sense_e        regs_rx_parity;
+  logic          [15:0] regs_rx_timeout_us;
+  logic                 regs_rx_inhibit;
+  logic                 tx_rx_inhibit;
+  rx_byte_t             rx_parser_byte;
+  logic                 rx_regs_busy;
+  logic                 rx_regs_boundary;
+
+  ps2_host_frame_rx u_dut (
+    .pclk                (pclk),
+    .presetn             (presetn),
+    .frontend_line_status(line_status),
+    .regs_rx_enable      (regs_rx_enable),
+    .regs_rx_parity      (regs_rx_parity),
+    .regs_rx_timeout_us  (regs_rx_timeout_us),
+    .regs_rx_inhibit     (regs_rx_inhibit),
+    .tx_rx_inhibit       (tx_rx_inhibit),
+    .rx_parser_byte      (rx_parser_byte),
+    .rx_regs_busy        (rx_regs_busy),
+    .rx_regs_boundary    (rx_regs_boundary)
+  );
+
+  frame_rx_model        model;
+  observed_t            observed          [$];
+  int unsigned          errors;
+  longint               checks;
+  longint               cycle_now;
+  longint               last_fall_cycle;
+  longint               last_rise_cycle;
+  // Start edge of the current frame (per the model) and the timeout it loaded.
+  longint               frame_start_cycle;
+  int unsigned          frame_timeout_us;
+  int unsigned          tick_cycles;
+  int unsigned          random_frames;
+  int unsigned          outcome_count     [6];
+  int unsigned          directed_count;
+
+  // Values for the next cycle, applied after a falling clock edge.
+  bit                   next_clk;
+  bit                   next_data;
+  bit                   next_enable;
+  parity_sense_e        next_parity;
+  bit            [15:0] next_timeout;
+  bit                   next_hold_regs;
+  bit                   next_hold_tx;
+
+  // Edge hook: on the fall of frame edge hook_edge, hook_delay cycles later,
+  // apply hook_kind for hook_cycles cycles.
+  int unsigned          falls_seen;
+  int unsigned          hook_edge;
+  int unsigned          hook_delay;
+  int unsigned          hook_cycles;
+  hook_e                hook_kind;
+  longint               hook_start;
+  bit                   hook_line_low;
+
+  function automatic bit pass(bit ok);
+    checks++;
+    if (!ok) errors++;
+    return ok;
+  endfunction
+
+  function automatic outcome_e outcome_of(bit error, ps2_cause_e cause);
+    if (!error) return OUT_GOOD;
+    case (cause)
+      CAUSE_PARITY:  return OUT_PARITY;
+      CAUSE_STOP:    return OUT_STOP;
+      CAUSE_TIMEOUT: return OUT_TIMEOUT;
+      default:       return OUT_START;
+    endcase
+  endfunction
+
+  function automatic bit tick_at(longint cycle);
+    return (cycle % tick_cycles) == 0;
+  endfunction
+
+  // The tick that expires a frame started in cycle start_cycle: the count is
+  // loaded with timeout_us at the start edge, so the (timeout_us + 1)-th tick
+  // after that cycle finds it at 0.
+  function automatic longint expiring_tick(longint start_cycle, int unsigned timeout_us);
+    return (start_cycle / tick_cycles + 1) * tick_cycles + longint'(timeout_us) * tick_cycles;
+  endfunction
+
+  // ----------------------------------------------------------------- clock
+  initial begin
+    pclk = 1'b0;
+    forever #(CLK_HALF) pclk = ~pclk;
+  end
+
+  always @(posedge pclk) begin
+    if (cycle_now > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle_now);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ------------------------------------------------------ model and checks
+  // At each rising edge: compare the outputs of the cycle just ended (cycle
+  // cycle_now) with the model, then step the model with the sampled inputs.
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      model.reset();
+    end else begin
+      if (!pass(rx_parser_byte.valid === model.byte_q.valid)) begin
+        $display("%t ERROR: cycle %0d valid expected %0d seen %0d (model state %s)", $realtime,
+                 cycle_now, model.byte_q.valid, rx_parser_byte.valid, model.state_q.name());
+      end
+      if (model.byte_q.valid && rx_parser_byte.valid) begin
+        if (!pass(
+            rx_parser_byte.error === model.byte_q.error &&
+                  rx_parser_byte.data === model.byte_q.data &&
+                  (!model.byte_q.error || rx_parser_byte.cause === model.byte_q.cause)
+          )) begin
+          $display(
+            "%t ERROR: cycle %0d byte expected error %0d cause %s data %02h, seen error %0d cause %s data %02h",
+            $realtime, cycle_now, model.byte_q.error, model.byte_q.cause.name(), model.byte_q.data,
+            rx_parser_byte.error, rx_parser_byte.cause.name(), rx_parser_byte.data);
+        end
+      end
+      if (!pass(rx_regs_busy === model.busy())) begin
+        $display("%t ERROR: cycle %0d rx_regs_busy expected %0d seen %0d", $realtime, cycle_now,
+                 model.busy(), rx_regs_busy);
+      end
+      if (!pass(rx_regs_boundary === model.boundary())) begin
+        $display(
+          "%t ERROR: cycle %0d rx_regs_boundary expected %0d seen %0d (model quiet count %0d state %s)",
+          $realtime, cycle_now, model.boundary(), rx_regs_boundary, model.quiet_q,
+          model.state_q.name());
+      end
+      if (!pass(u_dut.state_q === model.state_q)) begin
+        $display("%t ERROR: cycle %0d state expected %s seen %s", $realtime, cycle_now,
+                 model.state_q.name(), u_dut.state_q.name());
+      end
+      if (rx_parser_byte.valid === 1'b1) begin
+        observed.push_back('{cycle: cycle_now, error: rx_parser_byte.error,
+                           cause: rx_parser_byte.cause, data: rx_parser_byte.data});
+        outcome_count[int'(outcome_of(rx_parser_byte.error, rx_parser_byte.cause))]++;
+        if ($test$plusargs("trace")) begin
+          $display("%t cycle %0d strobe error %0d cause %s data %02h", $realtime, cycle_now,
+                   rx_parser_byte.error, rx_parser_byte.cause.name(), rx_parser_byte.data);
+        end
+        // Latency share of the receiver: one cycle after the deciding edge, or
+        // after the expiring tick for a timeout, whether or not a mid-frame
+        // edge fell on that tick.
+        if (rx_parser_byte.error && rx_parser_byte.cause == CAUSE_TIMEOUT) begin
+          if (!pass(cycle_now == expiring_tick(frame_start_cycle, frame_timeout_us) + 1)) begin
+            $display(
+              "%t ERROR: cycle %0d TIMEOUT strobe, expected at cycle %0d (start edge %0d, %0d us, expiring tick + 1)",
+              $realtime, cycle_now, expiring_tick(frame_start_cycle, frame_timeout_us) + 1,
+              frame_start_cycle, frame_timeout_us);
+          end
+        end else if (!pass(last_fall_cycle == cycle_now - 1)) begin
+          $display("%t ERROR: cycle %0d strobe %0d cycles after the last clk_fall, expected 1",
+                   $realtime, cycle_now, cycle_now - last_fall_cycle);
+        end
+      end
+      if (model.state_q == RX_IDLE && line_status.clk_fall && !line_status.data_level &&
+          regs_rx_enable && !regs_rx_inhibit && !tx_rx_inhibit) begin
+        frame_start_cycle = cycle_now;
+        frame_timeout_us  = regs_rx_timeout_us;
+      end
+      model.step(line_status, regs_rx_enable, regs_rx_parity, regs_rx_timeout_us,
+                 regs_rx_inhibit || tx_rx_inhibit);
+    end
+  end
+
+  // Reset values, sampled at clock edges inside reset.
+  always @(posedge pclk) begin
+    if (!presetn) begin
+      if (!pass(
+          rx_parser_byte.valid === 1'b0 && rx_regs_busy === 1'b0 &&
+                rx_regs_boundary === model.boundary() && u_dut.state_q === RX_OFF
+        )) begin
+        $display(
+          "%t ERROR: in reset valid %0d busy %0d boundary %0d state %s, expected 0 0 %0d RX_OFF",
+          $realtime, rx_parser_byte.valid, rx_regs_busy, rx_regs_boundary, u_dut.state_q.name(),
+          model.boundary());
+      end
+    end
+  end
+
+  // ------------------------------------------------------------- stimulus
+  // Advances count cycles; each cycle applies the next_* values after the
+  // falling clock edge, derives the strobes from the level change and runs
+  // the edge hook.
+  task automatic run_cycles(int unsigned count);
+    repeat (count) begin
+      @(negedge pclk);
+      cycle_now++;
+      line_status.us_tick    = tick_at(cycle_now);
+      line_status.clk_fall   = line_status.clk_level && !next_clk;
+      line_status.clk_rise   = !line_status.clk_level && next_clk;
+      line_status.clk_level  = next_clk;
+      line_status.data_level = next_data;
+      if (line_status.clk_fall) begin
+        last_fall_cycle = cycle_now;
+        falls_seen++;
+        if (hook_kind != HOOK_NONE && falls_seen == hook_edge) hook_start = cycle_now + hook_delay;
+      end
+      if (line_status.clk_rise) last_rise_cycle = cycle_now;
+      if (hook_kind != HOOK_NONE && hook_start >= 0) begin
+        if (cycle_now == hook_start) begin
+          case (hook_kind)
+            HOOK_HOLD_REGS: next_hold_regs = 1'b1;
+            HOOK_HOLD_TX:   next_hold_tx = 1'b1;
+            HOOK_DISABLE:   next_enable = 1'b0;
+            default: begin
+              fork
+                begin
+                  #(1ns * $urandom_range(1, 4));
+                  presetn = 1'b0;
+                end
+              join_none
+            end
+          endcase
+        end else if (cycle_now == hook_start + hook_cycles) begin
+          next_hold_regs = 1'b0;
+          next_hold_tx   = 1'b0;
+          next_enable    = 1'b1;
+          presetn        = 1'b1;
+          hook_kind      = HOOK_NONE;
+          hook_start     = -1;
+        end
+      end
+      regs_rx_enable     = next_enable;
+      regs_rx_parity     = next_parity;
+      regs_rx_timeout_us = next_timeout;
+      regs_rx_inhibit    = next_hold_regs;
+      tx_rx_inhibit      = next_hold_tx;
+    end
+  endtask
+
+  function automatic int unsigned us(int unsigned microseconds);
+    return microseconds * tick_cycles;
+  endfunction
+
+  function automatic bit parity_for(parity_sense_e sense, bit [7:0] data);
+    // The parity bit that makes the frame good in this sense (odd for ignore).
+    return (sense == PARITY_EVEN) ? ^data : !(^data);
+  endfunction
+
+  function automatic bit [10:0] frame_bits(bit start, bit [7:0] data, bit parity, bit stop);
+    return {stop, parity, data, start};
+  endfunction
+
+  // Sends the first bit_count bits of a frame with the given phases in
+  // cycles: data set-up before each fall, clock low, clock high after the
+  // rise. Ends with the clock high and data released.
+  task automatic send_bits(bit [10:0] bits, int unsigned bit_count, int unsigned setup_cycles,
+                           int unsigned low_cycles, int unsigned high_cycles);
+    for (int index = 0; index < bit_count; index++) begin
+      next_data = bits[index];
+      run_cycles(setup_cycles);
+      next_clk = 1'b0;
+      run_cycles(low_cycles);
+      next_clk = 1'b1;
+      run_cycles(high_cycles);
+    end
+    next_data = 1'b1;
+  endtask
+
+  // The reference article's timing (section 6): 20 us set-up, 40 us low,
+  // 20 us high after the rise.
+  task automatic send_reference(bit [10:0] bits, int unsigned bit_count = FRAME_BITS);
+    send_bits(bits, bit_count, us(20), us(40), us(20));
+  endtask
+
+  task automatic idle_us(int unsigned microseconds);
+    next_clk  = 1'b1;
+    next_data = 1'b1;
+    run_cycles(us(microseconds));
+  endtask
+
+  // Checks the events observed since mark: none, or exactly one of the kind.
+  task automatic expect_outcome(int unsigned mark, outcome_e kind, bit [7:0] data, string what);
+    directed_count++;
+    if (kind == OUT_NONE) begin
+      if (!pass(observed.size() == mark)) begin
+        $display("%t ERROR: %s: expected no strobe, seen %0d (first cycle %0d %s data %02h)",
+                 $realtime, what, observed.size() - mark, observed[mark].cycle, outcome_of(
+                 observed[mark].error, observed[mark].cause).name(), observed[mark].data);
+      end
+    end else if (!pass(observed.size() == mark + 1)) begin
+      $display("%t ERROR: %s: expected one %s strobe, seen %0d", $realtime, what, kind.name(),
+               observed.size() - mark);
+    end else begin
+      if (!pass(
+          outcome_of(
+            observed[mark].error,
+            observed[mark].cause) == kind &&
+                observed[mark].data == ((kind == OUT_START || kind == OUT_TIMEOUT) ? 8'h00 : data)
+        )) begin
+        $display("%t ERROR: %s: expected %s data %02h, seen %s data %02h", $realtime, what,
+                 kind.name(), data, outcome_of(observed[mark].error, observed[mark].cause).name(),
+                 observed[mark].data);
+      end
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned reset_cycles);
+    @(negedge pclk);
+    presetn = 1'b0;
+    run_cycles(reset_cycles);
+    presetn = 1'b1;
+  endtask
+
+  // Waits for the quiet time with the clock high and the receiver armed.
+  task automatic wait_armed();
+    idle_us(LINE_QUIET_US + 5);
+  endtask
+
+  // ------------------------------------------------------------ scenarios
+  task automatic outcomes_all_senses();
+    parity_sense_e       senses[3] = '{PARITY_ODD, PARITY_EVEN, PARITY_IGNORE};
+    bit            [7:0] bytes [4] = '{8'h1C, 8'h00, 8'hFF, 8'hE0};
+    int unsigned         mark;
+    foreach (senses[sense_index]) begin
+      parity_sense_e sense;
+      sense        = senses[sense_index];
+      next_parity  = sense;
+      next_timeout = 16'(SLOW_TIMEOUT_US);
+      idle_us(10);
+      wait_armed();
+      foreach (bytes[byte_index]) begin
+        bit [7:0] data;
+        bit       good_parity;
+        data        = bytes[byte_index] ^ 8'($urandom_range(0, 1) * $urandom);
+        good_parity = parity_for(sense, data);
+        mark        = observed.size();
+        send_reference(frame_bits(1'b0, data, good_parity, 1'b1));
+        idle_us(30);
+        expect_outcome(mark, OUT_GOOD, data, $sformatf("%s good byte", sense.name()));
+        mark = observed.size();
+        send_reference(frame_bits(1'b0, data, !good_parity, 1'b1));
+        idle_us(30);
+        expect_outcome(mark, (sense == PARITY_IGNORE) ? OUT_GOOD : OUT_PARITY, data, $sformatf(
+                       "%s wrong parity", sense.name()));
+        // A parity error keeps the alignment: the next frame after a short gap
+        // is received.
+        mark = observed.size();
+        send_reference(frame_bits(1'b0, data ^ 8'h5A, parity_for(sense, data ^ 8'h5A), 1'b1));
+        idle_us(5);
+        expect_outcome(mark, OUT_GOOD, data ^ 8'h5A, $sformatf("%s byte after parity", sense.name()
+                       ));
+        mark = observed.size();
+        send_reference(frame_bits(1'b0, data, good_parity, 1'b0));
+        idle_us(100);
+        expect_outcome(mark, OUT_STOP, data, $sformatf("%s stop bit 0", sense.name()));
+        mark = observed.size();
+        send_reference(frame_bits(1'b0, data, !good_parity, 1'b0));
+        idle_us(100);
+        expect_outcome(mark, OUT_STOP, data, $sformatf("%s stop and parity wrong", sense.name()));
+        mark = observed.size();
+        send_reference(frame_bits(1'b1, data, good_parity, 1'b1));
+        idle_us(100);
+        expect_outcome(mark, OUT_START, 8'h00, $sformatf("%s start bit 1", sense.name()));
+        mark = observed.size();
+        send_reference(frame_bits(1'b0, data, good_parity, 1'b1), 1 + byte_index * 3);
+        idle_us(SLOW_TIMEOUT_US + 100);
+        expect_outcome(mark, OUT_TIMEOUT, 8'h00, $sformatf("%s stalled frame", sense.name()));
+      end
+    end
+    next_parity = PARITY_ODD;
+  endtask
+
+  // Fast frame whose stop edge falls at an exact cycle relative to the tick
+  // that expires the timeout: offsets relative to the (T+1)-th tick after the
+  // start edge; the frame is good up to and including that tick.
+  task automatic timeout_limit(int offset);
+    longint            start_cycle;
+    longint            expiry;
+    longint            stop_cycle;
+    int unsigned       mark;
+    bit          [7:0] data;
+    data         = 8'($urandom);
+    next_timeout = 16'(FAST_TIMEOUT_US);
+    next_parity  = PARITY_ODD;
+    wait_armed();
+    mark      = observed.size();
+    // Start edge.
+    next_data = 1'b0;
+    run_cycles(3);
+    next_clk = 1'b0;
+    run_cycles(1);
+    start_cycle = cycle_now;
+    run_cycles(2);
+    next_clk = 1'b1;
+    run_cycles(2);
+    // Edges 2 .. 10, two cycles low and two high each.
+    send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1) >> 1, 9, 1, 2, 2);
+    expiry     = expiring_tick(start_cycle, FAST_TIMEOUT_US);
+    stop_cycle = expiry + offset;
+    next_data  = 1'b1;
+    if (!pass(cycle_now < stop_cycle - 1)) begin
+      $display("%t ERROR: timeout test set-up: cycle %0d past the stop edge %0d", $realtime,
+               cycle_now, stop_cycle);
+    end
+    run_cycles(int'(stop_cycle - 1 - cycle_now));
+    next_clk = 1'b0;
+    run_cycles(1);
+    run_cycles(2);
+    next_clk = 1'b1;
+    run_cycles(5);
+    expect_outcome(
+      mark, (offset <= 0) ? OUT_GOOD : OUT_TIMEOUT, data, $sformatf(
+      "stop edge %0d cycles from the expiring tick (T = %0d us)", offset, FAST_TIMEOUT_US));
+    if (observed.size() > mark) begin
+      // The specification's bounds: never timed out within TIMEOUT_US of the
+      // start edge; discarded no later than TIMEOUT_US + 1 us after it.
+      if (offset > 0) begin
+        if (!pass(
+            observed[mark].cycle > start_cycle + us(
+              FAST_TIMEOUT_US
+            ) && observed[mark].cycle <= start_cycle + us(
+              FAST_TIMEOUT_US + 1) + 1
+          )) begin
+          $display("%t ERROR: TIMEOUT strobe at cycle %0d, start edge %0d: outside (T, T + 1 us]",
+                   $realtime, observed[mark].cycle, start_cycle);
+        end
+      end
+    end
+    idle_us(100);
+  endtask
+
+  // Edge edge_index (2 .. 11) falls in the cycle of the tick that finds the
+  // timeout count at 0. The stop edge completes the frame: the byte, one cycle
+  // later. Any earlier edge loses to the timeout: TIMEOUT one cycle after that
+  // tick, and the rest of the frame, sent at once, is ignored until the line
+  // is quiet.
+  task automatic timeout_edge_on_expiry(int unsigned edge_index);
+    longint             start_cycle;
+    longint             expiry;
+    int unsigned        mark;
+    bit          [ 7:0] data;
+    bit          [10:0] bits;
+    bit                 stop_edge;
+    stop_edge    = (edge_index == FRAME_BITS);
+    data         = 8'($urandom);
+    bits         = frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1);
+    next_timeout = 16'(FAST_TIMEOUT_US);
+    wait_armed();
+    mark      = observed.size();
+    next_data = 1'b0;
+    run_cycles(3);
+    next_clk = 1'b0;
+    run_cycles(1);
+    start_cycle = cycle_now;
+    run_cycles(2);
+    next_clk = 1'b1;
+    run_cycles(2);
+    send_bits(bits >> 1, edge_index - 2, 1, 2, 2);
+    expiry    = expiring_tick(start_cycle, FAST_TIMEOUT_US);
+    next_data = bits[edge_index-1];
+    run_cycles(int'(expiry - 1 - cycle_now));
+    next_clk = 1'b0;
+    run_cycles(1);
+    if (!pass(tick_at(cycle_now) && cycle_now == expiry && last_fall_cycle == expiry)) begin
+      $display("%t ERROR: expiry test set-up: edge %0d at cycle %0d, expiring tick %0d", $realtime,
+               edge_index, last_fall_cycle, expiry);
+    end
+    run_cycles(1);
+    next_clk = 1'b1;
+    run_cycles(2);
+    if (!stop_edge) begin
+      send_bits(bits >> edge_index, FRAME_BITS - edge_index, 1, 2, 2);
+    end
+    run_cycles(us(3));
+    expect_outcome(mark, stop_edge ? OUT_GOOD : OUT_TIMEOUT, data, $sformatf(
+                   "edge %0d on the expiring tick (cycle %0d)", edge_index, expiry));
+    if (observed.size() > mark) begin
+      if (!pass(observed[mark].cycle == expiry + 1)) begin
+        $display(
+          "%t ERROR: edge %0d fell on the expiring tick (cycle %0d): %s strobe expected at cycle %0d, seen %0d",
+          $realtime, edge_index, expiry, stop_edge ? "byte" : "TIMEOUT", expiry + 1,
+          observed[mark].cycle);
+      end
+    end
+    idle_us(100);
+    expect_outcome(mark, stop_edge ? OUT_GOOD : OUT_TIMEOUT, data, $sformatf(
+                   "edge %0d on the expiring tick, after the quiet re-arm", edge_index));
+  endtask
+
+  // The clock stuck after edge edge_count (low: in that bit's low phase;
+  // high: after its rise): TIMEOUT, no boundary while it stays low, then
+  // re-arming 70 us after it is released.
+  task automatic stuck_clock(int unsigned edge_count, bit stuck_level);
+    int unsigned        mark;
+    bit          [ 7:0] data;
+    bit          [10:0] bits;
+    data         = 8'($urandom);
+    bits         = frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1);
+    next_timeout = 16'(FAST_TIMEOUT_US);
+    wait_armed();
+    mark = observed.size();
+    if (stuck_level) begin
+      send_bits(bits, edge_count, us(1), us(1), us(1));
+    end else begin
+      send_bits(bits, edge_count - 1, us(1), us(1), us(1));
+      next_data = bits[edge_count-1];
+      run_cycles(us(1));
+      next_clk = 1'b0;
+    end
+    run_cycles(us(FAST_TIMEOUT_US + 3));
+    expect_outcome(mark, OUT_TIMEOUT, 8'h00, $sformatf(
+                   "clock stuck %0d after %0d edges", stuck_level, edge_count));
+    run_cycles(us(200));
+    if (!pass(rx_regs_boundary === stuck_level)) begin
+      $display("%t ERROR: clock stuck %0d for 200 us after the timeout: boundary %0d", $realtime,
+               stuck_level, rx_regs_boundary);
+    end
+    next_clk = 1'b1;
+    mark     = observed.size();
+    wait_armed();
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+    idle_us(20);
+    expect_outcome(mark, OUT_GOOD, data, "frame after the stuck clock");
+  endtask
+
+  // After a cause that re-arms on a quiet line, a start edge near the arming:
+  // the quiet count reaches 0 in the cycle after the 70th tick of high clock
+  // (cycle q), and the receiver is armed from q + 1. A fall in the 70th tick's
+  // cycle (offset 0) keeps the line from being quiet: the whole frame is
+  // ignored. A fall in cycle q (offset 1) is ignored, but the receiver arms
+  // anyway and takes the next fall (d0 = 1 here) as a start bit read as 1. A
+  // fall in cycle q + 1 (offset 2) is a start edge.
+  task automatic quiet_rearm(outcome_e cause, int unsigned offset);
+    outcome_e          expected;
+    int unsigned       mark;
+    longint            first_tick;
+    longint            last_tick;
+    bit          [7:0] data;
+    data         = 8'($urandom) | 8'h01;
+    expected     = (offset == 0) ? OUT_NONE : (offset == 1) ? OUT_START : OUT_GOOD;
+    next_timeout = 16'((cause == OUT_TIMEOUT) ? FAST_TIMEOUT_US : SLOW_TIMEOUT_US);
+    wait_armed();
+    mark = observed.size();
+    case (cause)
+      OUT_STOP:  send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b0));
+      OUT_START: send_reference(frame_bits(1'b1, data, parity_for(PARITY_ODD, data), 1'b1));
+      default: begin
+        send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), 4, us(1), us(1), us(1
+                  ));
+        next_clk = 1'b0;
+        run_cycles(us(FAST_TIMEOUT_US + 3));
+      end
+    endcase
+    expect_outcome(mark, cause, data, $sformatf("%s before the quiet re-arm", cause.name()));
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    next_clk     = 1'b1;
+    next_data    = 1'b1;
+    run_cycles(2);
+    // The 70th tick of high clock counted from the last rising edge.
+    first_tick = (last_rise_cycle + tick_cycles - 1) / tick_cycles * tick_cycles;
+    last_tick  = first_tick + (LINE_QUIET_US - 1) * tick_cycles;
+    run_cycles(int'(last_tick - cycle_now) - 5);
+    next_data = 1'b0;
+    run_cycles(4 + offset);
+    if (!pass(cycle_now == last_tick + offset - 1 && line_status.clk_level)) begin
+      $display("%t ERROR: quiet re-arm set-up at cycle %0d, 70th tick %0d", $realtime, cycle_now,
+               last_tick);
+    end
+    next_clk = 1'b0;
+    mark     = observed.size();
+    run_cycles(us(40));
+    next_clk = 1'b1;
+    run_cycles(us(20));
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1) >> 1, 10);
+    idle_us(100);
+    expect_outcome(mark, expected, data, $sformatf(
+                   "start edge %0d cycles after the 70th quiet tick after %s", offset, cause.name()
+                   ));
+  endtask
+
+  // After a good byte or a parity error the receiver stays armed; after a hold
+  // it arms on the first high clock.
+  task automatic immediate_rearm();
+    int unsigned       mark;
+    bit          [7:0] data;
+    data         = 8'($urandom);
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    wait_armed();
+    mark = observed.size();
+    send_reference(frame_bits(1'b0, data, !parity_for(PARITY_ODD, data), 1'b1));
+    send_bits(frame_bits(1'b0, ~data, parity_for(PARITY_ODD, ~data), 1'b1), FRAME_BITS, 2, us(40),
+              us(20));
+    idle_us(5);
+    expect_outcome(mark + 1, OUT_GOOD, ~data, "frame 20 us after a parity error");
+    mark = observed.size();
+    send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), FRAME_BITS, 2, us(40), us(
+              20));
+    idle_us(5);
+    expect_outcome(mark, OUT_GOOD, data, "frame 20 us after a good byte");
+    // Hold released with the clock high: HELD, WAIT_HIGH, IDLE, then the start
+    // edge in the first armed cycle.
+    next_hold_regs = 1'b1;
+    run_cycles(us(3));
+    next_hold_regs = 1'b0;
+    next_data      = 1'b0;
+    run_cycles(2);
+    mark = observed.size();
+    send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), FRAME_BITS, 0, us(40), us(
+              20));
+    idle_us(5);
+    expect_outcome(mark, OUT_GOOD, data, "start edge in the first cycle after WAIT_HIGH");
+    // Hold released with the clock low: armed only once it is high.
+    next_hold_tx = 1'b1;
+    next_clk     = 1'b0;
+    run_cycles(us(3));
+    next_hold_tx = 1'b0;
+    run_cycles(us(10));
+    next_clk = 1'b1;
+    run_cycles(us(10));
+    mark = observed.size();
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+    idle_us(5);
+    expect_outcome(mark, OUT_GOOD, data, "frame 10 us after the clock rose after a hold");
+  endtask
+
+  // A hook (hold, disable, reset) on the fall of edge edge_index, delay cycles
+  // later. For a hold the block pulls the clock low, so the device aborts and
+  // resends the byte after the release; otherwise the device finishes the frame
+  // and sends the next one after the reference gap.
+  task automatic hook_at_edge(hook_e kind, int unsigned edge_index, int unsigned delay);
+    int unsigned       mark;
+    bit          [7:0] data;
+    bit                emitted;
+    data         = 8'($urandom);
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    wait_armed();
+    mark        = observed.size();
+    falls_seen  = 0;
+    hook_kind   = kind;
+    hook_edge   = edge_index;
+    hook_delay  = delay;
+    hook_start  = -1;
+    hook_cycles = (kind == HOOK_RESET) ? 3 : us(120);
+    emitted     = (edge_index == FRAME_BITS) && (delay > 0);
+    if (kind == HOOK_HOLD_REGS || kind == HOOK_HOLD_TX) begin
+      // Device side: bits until the edge, then the clock seen low while held.
+      send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), edge_index, us(20), us(
+                40), 0);
+      next_clk = 1'b0;
+      while (hook_kind != HOOK_NONE) run_cycles(1);
+      run_cycles(3);
+      next_clk = 1'b1;
+      idle_us(20);
+    end else begin
+      send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+      while (hook_kind != HOOK_NONE) run_cycles(1);
+      idle_us(110 - 20);
+    end
+    expect_outcome(mark, emitted ? OUT_GOOD : OUT_NONE, data, $sformatf(
+                   "%s on edge %0d + %0d cycles", kind.name(), edge_index, delay));
+    mark = observed.size();
+    idle_us(50);
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+    idle_us(5);
+    expect_outcome(mark, OUT_GOOD, data, $sformatf(
+                   "byte sent again after %s on edge %0d", kind.name(), edge_index));
+  endtask
+
+  task automatic hooks_every_edge();
+    for (int edge_index = 1; edge_index <= FRAME_BITS; edge_index++) begin
+      hook_at_edge(HOOK_HOLD_REGS, edge_index, 0);
+      hook_at_edge(HOOK_HOLD_TX, edge_index, 0);
+      hook_at_edge((edge_index % 2) ? HOOK_HOLD_REGS : HOOK_HOLD_TX, edge_index, us(25));
+      hook_at_edge(HOOK_DISABLE, edge_index, (edge_index % 2) ? 0 : us(50));
+      hook_at_edge(HOOK_RESET, edge_index, (edge_index % 2) ? us(30) : 0);
+    end
+    // Just after the stop edge the byte is already out.
+    hook_at_edge(HOOK_HOLD_REGS, FRAME_BITS, 1);
+    hook_at_edge(HOOK_HOLD_TX, FRAME_BITS, 1);
+  endtask
+
+  // Holds and disables between frames: nothing is emitted, and the next frame
+  // is received.
+  task automatic between_frames();
+    int unsigned       mark;
+    bit          [7:0] data;
+    data = 8'($urandom);
+    wait_armed();
+    mark           = observed.size();
+    next_hold_regs = 1'b1;
+    next_clk       = 1'b0;
+    run_cycles(us(200));
+    next_hold_regs = 1'b0;
+    next_hold_tx   = 1'b1;
+    run_cycles(us(20));
+    next_hold_tx = 1'b0;
+    next_clk     = 1'b1;
+    run_cycles(us(50));
+    next_enable = 1'b0;
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+    send_reference(frame_bits(1'b1, data, parity_for(PARITY_ODD, data), 1'b0));
+    idle_us(100);
+    expect_outcome(mark, OUT_NONE, data, "holds and disabled frames between frames");
+    // The line has been quiet all along: enabling arms within two cycles.
+    next_enable = 1'b1;
+    run_cycles(2);
+    mark = observed.size();
+    send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), FRAME_BITS, 0, us(40), us(
+              40));
+    idle_us(5);
+    expect_outcome(mark, OUT_GOOD, data, "frame right after enable on a quiet line");
+  endtask
+
+  // ---------------------------------------------------------------- random
+  // Random frames with random timing and faults; the model is the reference.
+  task automatic random_frames_run(int unsigned count);
+    for (int frame = 0; frame < count; frame++) begin
+      bit          [7:0] data;
+      bit                start_bit;
+      bit                parity_bit;
+      bit                stop_bit;
+      int unsigned       bit_count;
+      int unsigned       low_us;
+      int unsigned       high_us;
+      int unsigned       choice;
+      data = 8'($urandom);
+      start_bit = ($urandom_range(0, 19) == 0);
+      parity_bit = ($urandom_range(0, 9) == 0) ? !parity_for(regs_rx_parity, data) :
+        parity_for(regs_rx_parity, data);
+      stop_bit = ($urandom_range(0, 19) != 0);
+      bit_count = ($urandom_range(0, 24) == 0) ? $urandom_range(1, FRAME_BITS - 1) : FRAME_BITS;
+      // Settings change between frames, as a commit would leave them.
+      if ($urandom_range(0, 29) == 0) next_parity = parity_sense_e'($urandom_range(0, 2));
+      if ($urandom_range(0, 29) == 0) begin
+        next_timeout = ($urandom_range(0, 1) != 0) ? 16'($urandom_range(2, 40)) :
+          16'($urandom_range(800, 1200));
+      end else if (next_timeout < 16'(100) && $urandom_range(0, 2) == 0) begin
+        next_timeout = 16'(SLOW_TIMEOUT_US);
+      end
+      choice = $urandom_range(0, 39);
+      if (choice == 0) begin
+        falls_seen = 0;
+        hook_kind = hook_e'($urandom_range(1, 4));
+        hook_edge = $urandom_range(1, FRAME_BITS);
+        hook_delay = $urandom_range(0, us(60));
+        hook_start = -1;
+        hook_cycles = (hook_kind == HOOK_RESET) ? $urandom_range(1, 4) : us($urandom_range(1, 300));
+      end
+      low_us  = $urandom_range(30, 50);
+      high_us = $urandom_range(30, 50);
+      for (int index = 0; index < bit_count; index++) begin
+        int unsigned setup_cycles;
+        int unsigned low_cycles;
+        int unsigned high_cycles;
+        bit          level;
+        level        = (index == 0) ? start_bit : (index == 9) ? parity_bit
+                     : (index == 10) ? stop_bit : data[index-1];
+        setup_cycles = us(high_us) / 2 + $urandom_range(0, tick_cycles);
+        low_cycles = us(low_us) + $urandom_range(0, tick_cycles) - tick_cycles / 2;
+        high_cycles = us(high_us) - setup_cycles;
+        run_cycles(high_cycles);
+        next_data = level;
+        run_cycles(setup_cycles);
+        next_clk = 1'b0;
+        // A filtered glitch that got through: a short high pulse in the low phase.
+        if ($urandom_range(0, 199) == 0) begin
+          run_cycles($urandom_range(1, low_cycles - 2));
+          next_clk = 1'b1;
+          run_cycles($urandom_range(1, 3));
+          next_clk = 1'b0;
+          run_cycles(2);
+        end else begin
+          run_cycles(low_cycles);
+        end
+        next_clk = 1'b1;
+        if ($urandom_range(0, 299) == 0) next_data = !next_data;
+      end
+      next_data = 1'b1;
+      // Inter-frame gap: mostly the reference 110 us, sometimes shorter or
+      // longer than the quiet time, sometimes a stall past the timeout.
+      case ($urandom_range(
+        0, 9
+      ))
+        0:       run_cycles(us($urandom_range(1, 69)));
+        1:       run_cycles(us($urandom_range(60, 80)) + $urandom_range(0, tick_cycles));
+        2:       run_cycles(us($urandom_range(200, 1300)));
+        default: run_cycles(us($urandom_range(90, 130)));
+      endcase
+      while (hook_kind != HOOK_NONE && hook_start >= 0) run_cycles(1);
+      hook_kind      = HOOK_NONE;
+      next_hold_regs = 1'b0;
+      next_hold_tx   = 1'b0;
+      next_enable    = 1'b1;
+    end
+  endtask
+
+  initial begin
+    errors            = 0;
+    checks            = 0;
+    cycle_now         = 0;
+    last_fall_cycle   = -10;
+    last_rise_cycle   = 0;
+    frame_start_cycle = -1;
+    frame_timeout_us  = 0;
+    directed_count    = 0;
+    model             = new();
+    if (!$value$plusargs("tick_cycles=%d", tick_cycles)) tick_cycles = TICK_CYCLES_DEFAULT;
+    if (!$value$plusargs("random_frames=%d", random_frames)) random_frames = RANDOM_FRAMES_DEFAULT;
+    $display("tick every %0d cycles, %0d random frames", tick_cycles, random_frames);
+    foreach (outcome_count[kind]) outcome_count[kind] = 0;
+    hook_kind = HOOK_NONE;
+    hook_start = -1;
+    falls_seen = 0;
+    next_clk = 1'b1;
+    next_data = 1'b1;
+    next_enable = 1'b0;
+    next_parity = PARITY_ODD;
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    next_hold_regs = 1'b0;
+    next_hold_tx = 1'b0;
+    line_status = '{
+      us_tick: 1'b0,
+      clk_level: 1'b1,
+      data_level: 1'b1,
+      clk_fall: 1'b0,
+      clk_rise: 1'b0
+    };
+    regs_rx_enable = 1'b0;
+    regs_rx_parity = PARITY_ODD;
+    regs_rx_timeout_us = 16'(SLOW_TIMEOUT_US);
+    regs_rx_inhibit = 1'b0;
+    tx_rx_inhibit = 1'b0;
+    presetn = 1'b1;
+    #1ns;
+    presetn = 1'b0;
+    run_cycles(5);
+    presetn = 1'b1;
+
+    // Disabled: frames produce nothing.
+    begin
+      int unsigned mark;
+      mark = observed.size();
+      idle_us(100);
+      send_reference(frame_bits(1'b0, 8'h1C, parity_for(PARITY_ODD, 8'h1C), 1'b1));
+      send_reference(frame_bits(1'b1, 8'h1C, parity_for(PARITY_ODD, 8'h1C), 1'b0));
+      idle_us(100);
+      expect_outcome(mark, OUT_NONE, 8'h00, "frames while disabled");
+      // Enabled (no hold): OFF, WAIT_QUIET, then armed on a quiet line.
+      next_enable = 1'b1;
+      idle_us(LINE_QUIET_US + 5);
+    end
+
+    $display("%t every outcome in each parity sense", $realtime);
+    outcomes_all_senses();
+
+    $display("%t timeout limit", $realtime);
+    for (int offset = -tick_cycles - 1; offset <= int'(tick_cycles) + 1; offset++) begin
+      timeout_limit(offset);
+    end
+
+    $display("%t edges on the expiring tick", $realtime);
+    for (int edge_index = 2; edge_index <= FRAME_BITS; edge_index++) begin
+      timeout_edge_on_expiry(edge_index);
+    end
+
+    $display("%t stuck clock", $realtime);
+    stuck_clock(1, 1'b0);
+    stuck_clock(5, 1'b0);
+    stuck_clock(10, 1'b0);
+    stuck_clock(6, 1'b1);
+
+    $display("%t re-arming", $realtime);
+    for (int offset = 0; offset <= 2; offset++) begin
+      quiet_rearm(OUT_STOP, offset);
+      quiet_rearm(OUT_START, offset);
+      quiet_rearm(OUT_TIMEOUT, offset);
+    end
+    immediate_rearm();
+
+    $display("%t hold, disable and reset at every edge", $realtime);
+    hooks_every_edge();
+    between_frames();
+
+    $display("%t random frames", $realtime);
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    random_frames_run(random_frames);
+    idle_us(SLOW_TIMEOUT_US + 200);
+
+    $display(
+      "%t directed expectations %0d, outcomes: good %0d parity %0d stop %0d start %0d timeout %0d",
+      $realtime, directed_count, outcome_count[int'(OUT_GOOD)], outcome_count[int'(OUT_PARITY)],
+      outcome_count[int'(OUT_STOP)], outcome_count[int'(OUT_START)],
+      outcome_count[int'(OUT_TIMEOUT)]);
+    for (int kind = int'(OUT_GOOD); kind <= int'(OUT_TIMEOUT); kind++) begin
+      if (!pass(outcome_count[kind] > 0)) begin
+        $display("%t ERROR: outcome %s never seen", $realtime, outcome_e'(kind));
+      end
+    end
+    $display("%t checks %0d errors %0d", $realtime, checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "frame receiver test failed");
+    end
+    $finish;
+  end
+
+endmodule
