@@ -6,4 +6,5 @@ rtl/ps2_host_commit_ctrl.sv
 rtl/ps2_host_apb_regs.sv
 sva/ps2_host_commit_ctrl_checker.sv
 sva/ps2_host_apb_regs_checker.sv
+tests/unit/apb_regs/apb_regs_bench.sv
 tests/unit/apb_regs/tb_apb_regs.sv
