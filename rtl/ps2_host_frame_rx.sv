@@ -123,7 +123,6 @@ module ps2_host_frame_rx
       PARITY_EVEN:             parity_ok = !parity_q;
       PARITY_IGNORE:           parity_ok = 1'b1;
       PARITY_ODD, PARITY_RSVD: parity_ok = parity_q;
-      default:                 parity_ok = parity_q;
     endcase
   end
 
