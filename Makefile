@@ -18,6 +18,10 @@ SIM_FLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 SIM_PLUSARGS := +verilator+rand+reset+2
 TEST_TIMEOUT := 1500
 
+# A test directory with its own main.cpp drives the clock from C++ (much
+# faster than a timed clock process); the others use Verilator's own main.
+SIM_MAIN      = $(if $(wildcard $(1)/main.cpp),$(filter-out --binary,$(SIM_FLAGS)) --cc --exe --build --timing $(abspath $(1)/main.cpp),$(SIM_FLAGS))
+
 # Every test directory holds files.f (Verilator options and sources, paths from
 # the repository root, with --top-module) and runs.txt (run name, plusargs).
 TEST_DIRS    := $(patsubst %/files.f,%,$(wildcard tests/unit/*/files.f tests/top/files.f))
@@ -53,9 +57,9 @@ pnr:
 	  PROJECT_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$$(nproc) $(or $(PNR_TARGET),finish)
 
 define TEST_DIR_RULE
-$(BUILD)/$(1)/obj/sim: $(wildcard rtl/*.sv) $(wildcard sva/*.sv) $(wildcard $(1)/*.sv $(1)/*.svh $(1)/files.f)
+$(BUILD)/$(1)/obj/sim: $(wildcard rtl/*.sv) $(wildcard sva/*.sv) $(wildcard $(1)/*.sv $(1)/*.svh $(1)/*.cpp $(1)/files.f)
 	rm -rf $(BUILD)/$(1)/obj $(BUILD)/$(1).build_failed
-	if ! verilator $(SIM_FLAGS) -f $(1)/files.f --Mdir $(BUILD)/$(1)/obj -o sim > $(BUILD)/$(1).build.log 2>&1; then \
+	if ! verilator $(call SIM_MAIN,$(1)) -f $(1)/files.f --Mdir $(BUILD)/$(1)/obj -o sim > $(BUILD)/$(1).build.log 2>&1; then \
 	  tail -40 $(BUILD)/$(1).build.log; touch $(BUILD)/$(1).build_failed; fi
 endef
 $(foreach d,$(TEST_DIRS),$(shell mkdir -p $(BUILD)/$(d)))
@@ -88,3 +92,26 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# Release sign-off, outside CI, after pnr: the synthesized netlist (the flow
+# writes it as 1_2_yosys.v; GLS_NETLIST may name 6_final.v instead) with the
+# platform's cell models in Icarus, zero delay (specify blocks ignored).
+# GLS_PLUSARGS=+frame_speedup=10 shortens the device frames tenfold.
+GLS_NETLIST  ?= $(BUILD)/pnr/results/asap7/ps2_host/base/1_2_yosys.v
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS     = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_TB       := tests/gls/tb_ps2_host_gls.sv
+GLS_PLUSARGS ?=
+GLS_TIMEOUT  ?= 7200
+.PHONY: gls
+gls:
+	@[ -f "$(GLS_NETLIST)" ] || { echo "gls: $(GLS_NETLIST) missing: run make pnr first"; exit 1; }
+	@[ -f "$(GLS_CELL_DIR)/empty.v" ] || { echo "gls: no ASAP7 cell models under FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	mkdir -p $(BUILD)/gls
+	rm -f $(BUILD)/gls/sim.vvp $(BUILD)/gls/sim.log
+	iverilog -g2012 -gno-specify -s tb_ps2_host_gls -o $(BUILD)/gls/sim.vvp \
+	  $(GLS_TB) $(GLS_NETLIST) $(GLS_CELLS) > $(BUILD)/gls/compile.log 2>&1 || { cat $(BUILD)/gls/compile.log; exit 1; }
+	@timeout $(GLS_TIMEOUT) vvp -n $(BUILD)/gls/sim.vvp $(GLS_PLUSARGS) > $(BUILD)/gls/sim.log 2>&1; rc=$$?; \
+	tail -12 $(BUILD)/gls/sim.log; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/gls/sim.log && ! grep -q 'TEST FAILED\|ERROR\|FATAL' $(BUILD)/gls/sim.log; then \
+	  echo "PASS gls $(GLS_NETLIST)"; else echo "FAIL gls $(GLS_NETLIST) (exit $$rc)"; exit 1; fi
