@@ -143,15 +143,15 @@ class ps2_device;
 
   // Step 1 of the procedure: release both lines, wait for clock high.
   task automatic wait_clock_high();
-    vif.dev_data_low = 1'b0;
-    vif.dev_clk_low  = 1'b0;
+    vif.drive.dev_data_low = 1'b0;
+    vif.drive.dev_clk_low  = 1'b0;
     while (!vif.bus_clk) begin
       wait_cycles(40);
     end
   endtask
 
   function void set_data(bit level);
-    vif.dev_data_low = !level;
+    vif.drive.dev_data_low = !level;
     glitch.near_edge(ps2_glitch::LINE_DATA, 0);
   endfunction
 
@@ -216,13 +216,13 @@ class ps2_device;
         if (!vif.bus_clk) begin
           uncut = 1'b0;
         end
-        rise_before     = vif.oe_rise_count;
-        settled_before  = vif.settled_fall_count;
-        vif.dev_clk_low = 1'b1;
-        pulse_now       = k + 1;
+        rise_before           = vif.oe_rise_count;
+        settled_before        = vif.settled_fall_count;
+        vif.drive.dev_clk_low = 1'b1;
+        pulse_now             = k + 1;
         if (k == 0 && uncut) begin
           start_falls++;
-          last_start_fall_cycle = vif.cycle;
+          last_start_fall_cycle = tb_cycle();
         end
         glitch.near_edge(ps2_glitch::LINE_CLK, low_cycles[k]);
         resolve_here = (k == STOP_INDEX && start_bit == 1'b0) || (k == 0 && start_bit == 1'b1);
@@ -258,9 +258,9 @@ class ps2_device;
         if (k < STOP_INDEX && vif.oe_rise_count != rise_before) begin
           uncut = 1'b0;
         end
-        vif.dev_clk_low = 1'b0;
+        vif.drive.dev_clk_low = 1'b0;
         if (k == STOP_INDEX) begin
-          last_stop_rise_cycle = vif.cycle;
+          last_stop_rise_cycle = tb_cycle();
         end
         if (k == STOP_INDEX && uncut && start_bit == 1'b0 && vif.trace_enable) begin
           traced_bytes.push_back(data);
@@ -283,8 +283,8 @@ class ps2_device;
       if (aborted) begin
         continue;
       end
-      vif.dev_data_low = 1'b0;
-      last_after_stop  = after_cycles[STOP_INDEX];
+      vif.drive.dev_data_low = 1'b0;
+      last_after_stop        = after_cycles[STOP_INDEX];
       bytes_done++;
       return;
     end
@@ -324,8 +324,8 @@ class ps2_device;
       model.timeout_error();
     end
     wait_cycles(us(timeout_us + 200));
-    vif.dev_data_low = 1'b0;
-    last_after_stop  = us(REF_AFTER_US);
+    vif.drive.dev_data_low = 1'b0;
+    last_after_stop        = us(REF_AFTER_US);
     bytes_done++;
   endtask
 

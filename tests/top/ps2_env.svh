@@ -64,6 +64,7 @@ class ps2_env;
     commit_w_cycles.delete();
     commit_w_timeout.delete();
     apb.commit_write_cycles.delete();
+    line_vif.drive.glitch_len_next = TB_GLITCH_MAX;
     glitch.limit_to(active.glitch_len);
     device.timeout_us = active.timeout_us;
   endfunction
@@ -125,8 +126,7 @@ class ps2_env;
 
   // Drive point alignment: every thread starts here and waits in whole cycles.
   task automatic align();
-    @(posedge apb_vif.pclk);
-    #(TB_DRIVE_OFFSET_PS);
+    #(tb_to_drive_point());
   endtask
 
   task automatic wait_cycles(longint unsigned cycles);
@@ -151,8 +151,8 @@ class ps2_env;
   // the active and the new filter length until the release.
   task automatic commit(bit wait_done = 1'b1);
     int unsigned releases_before;
-    releases_before          = releases_seen;
-    line_vif.glitch_len_next = shadow.glitch_len;
+    releases_before                = releases_seen;
+    line_vif.drive.glitch_len_next = shadow.glitch_len;
     glitch.limit_to(
       (shadow.glitch_len < active.glitch_len) ? shadow.glitch_len : active.glitch_len);
     commit_w_timeout.push_back(active.timeout_us);
@@ -286,9 +286,10 @@ class ps2_env;
     int unsigned misses;
     scoreboard.final_check();
     misses = scoreboard.report();
-    $display("FIGURE latency_max_cycles=%0d limit=%0d measured=%0d violations=%0d",
-             reader.latency_max, reader.latency_max_limit, reader.latency_measured,
-             reader.latency_violations);
+    $display(
+      "FIGURE latency_max_cycles=%0d limit=%0d measured=%0d violations=%0d first_nonempty_read_max=%0d",
+      reader.latency_max, reader.latency_max_limit, reader.latency_measured,
+      reader.latency_violations, reader.first_nonempty_max);
     $display("FIGURE latency_max_over_limit=%0d", reader.latency_max_excess);
     $display("FIGURE commit_max_cycles=%0d limit=%0d commits=%0d", commit_max_cycles,
              commit_max_limit, commits_done);
@@ -296,7 +297,7 @@ class ps2_env;
     $display(
       "run %s: frames %0d, attempts %0d, resent %0d, start errors %0d, timeouts %0d, glitches %0d, DATA reads %0d, cycles %0d",
       test_name, device.frames_received, device.attempts, device.aborts, device.start_errors,
-      device.timeouts, glitch.pulses, reader.data_reads, line_vif.cycle);
+      device.timeouts, glitch.pulses, reader.data_reads, tb_cycle());
     if (misses != 0) begin
       ps2_tb_log::error($sformatf("scoreboard: %0d wrong, lost or extra events", misses));
     end

@@ -43,21 +43,21 @@ class ps2_glitch;
 
   // One pulse of len cycles on a line, unless the line had one too recently.
   task automatic pulse(line_e line, int unsigned len);
-    if (!enabled || len == 0 || len > max_len || vif.cycle < line_free_cycle[line]) begin
+    if (!enabled || len == 0 || len > max_len || tb_cycle() < line_free_cycle[line]) begin
       return;
     end
-    line_free_cycle[line] = vif.cycle + len + max_len + 2;
+    line_free_cycle[line] = tb_cycle() + len + max_len + 2;
     pulses++;
     if (line == LINE_CLK) begin
-      vif.clk_glitch = 1'b1;
+      vif.drive.clk_glitch = 1'b1;
     end else begin
-      vif.data_glitch = 1'b1;
+      vif.drive.data_glitch = 1'b1;
     end
     #(TB_CYCLE_PS * len);
     if (line == LINE_CLK) begin
-      vif.clk_glitch = 1'b0;
+      vif.drive.clk_glitch = 1'b0;
     end else begin
-      vif.data_glitch = 1'b0;
+      vif.drive.data_glitch = 1'b0;
     end
   endtask
 
@@ -65,9 +65,12 @@ class ps2_glitch;
     return (max_len == 0) ? 0 : $urandom_range(max_len, 1);
   endfunction
 
-  // A pulse that starts offset cycles from now (run in its own thread).
+  // A pulse that starts offset cycles from now (run in its own thread). No
+  // zero delay anywhere: the bench is built without #0 scheduling.
   task automatic delayed_pulse(line_e line, longint unsigned offset, int unsigned len);
-    #(TB_CYCLE_PS * offset);
+    if (offset > 0) begin
+      #(TB_CYCLE_PS * offset);
+    end
     pulse(line, len);
   endtask
 
@@ -97,8 +100,10 @@ class ps2_glitch;
   // Background noise on both lines.
   task automatic run();
     forever begin
-      #(TB_CYCLE_PS * TB_CLK_MHZ * $urandom_range(gap_max_us, gap_min_us));
-      #(TB_CYCLE_PS * $urandom_range(TB_CLK_MHZ - 1, 0));
+      longint unsigned gap_cycles;
+      gap_cycles = longint'(TB_CLK_MHZ) * $urandom_range(gap_max_us, gap_min_us);
+      gap_cycles += $urandom_range(TB_CLK_MHZ - 1, 0);
+      #(TB_CYCLE_PS * ((gap_cycles > 0) ? gap_cycles : 1));
       if (enabled && max_len > 0) begin
         pulse(line_e'($urandom_range(1, 0)), random_len());
       end

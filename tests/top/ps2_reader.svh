@@ -1,7 +1,9 @@
 // Software-like reader: drains DATA into the scoreboard, and while a stop
 // edge is near polls STATUS back to back to measure the event latency from
-// the settled stop edge on the synchronizer output to the first STATUS read
-// that shows EMPTY = 0.
+// the settled stop edge on the synchronizer output to the setup phase of the
+// first STATUS read that shows EMPTY = 0. Back-to-back reads are two cycles
+// apart, so they bracket the cycle the event became readable: after the last
+// read that showed EMPTY = 1, at or before the first that showed EMPTY = 0.
 `ifndef PS2_READER_SVH
 `define PS2_READER_SVH
 
@@ -20,8 +22,11 @@ class ps2_reader;
   int unsigned        data_reads;
   // Latency figures.
   int unsigned        latency_measured;
+  // Largest latency the reads prove (a read one cycle earlier still showed
+  // EMPTY = 1), and the largest distance to the first read showing EMPTY = 0.
   int unsigned        latency_max;
   int unsigned        latency_max_limit;
+  int unsigned        first_nonempty_max;
   int                 latency_max_excess;
   int unsigned        latency_violations;
 
@@ -38,6 +43,7 @@ class ps2_reader;
     latency_measured   = 0;
     latency_max        = 0;
     latency_max_limit  = 0;
+    first_nonempty_max = 0;
     latency_max_excess = -1000;
     latency_violations = 0;
   endfunction
@@ -91,12 +97,12 @@ class ps2_reader;
       end
       if (device.stop_resolved) begin
         if (resolved_at == 0) begin
-          resolved_at = vif.cycle;
+          resolved_at = tb_cycle();
         end
         if (!device.stop_uncut || !device.stop_event_expected || seen_nonempty) begin
           break;
         end
-        if (vif.cycle > device.stop_settled_cycle + device.stop_glitch_len + 4 +
+        if (tb_cycle() > device.stop_settled_cycle + device.stop_glitch_len + 4 +
             LATE_MARGIN_CYCLES) begin
           break;
         end
@@ -108,13 +114,19 @@ class ps2_reader;
     device.stop_window = 1'b0;
   endtask
 
+  // A violation is a read whose setup phase came at or after edge + limit and
+  // still showed EMPTY = 1: the event was definitely not readable in time.
+  // The first non-empty read alone would count a two-cycle polling step as
+  // latency.
   function void evaluate_latency(longint unsigned poll_cycles[$], bit poll_empty[$]);
     longint unsigned edge_cycle;
+    longint unsigned last_empty_cycle;
     int unsigned     limit;
     bit              empty_before;
-    edge_cycle   = device.stop_settled_cycle;
-    limit        = device.stop_glitch_len + 4;
-    empty_before = 1'b0;
+    edge_cycle       = device.stop_settled_cycle;
+    limit            = device.stop_glitch_len + 4;
+    empty_before     = 1'b0;
+    last_empty_cycle = 0;
     for (int i = 0; i < poll_cycles.size(); i++) begin
       if (poll_cycles[i] < edge_cycle) begin
         // Only a FIFO seen empty before the edge makes the first non-empty
@@ -125,9 +137,14 @@ class ps2_reader;
       if (!empty_before) begin
         return;
       end
-      if (!poll_empty[i]) begin
+      if (poll_empty[i]) begin
+        last_empty_cycle = poll_cycles[i];
+      end else begin
         int unsigned latency;
-        latency = poll_cycles[i] - edge_cycle;
+        int unsigned first_nonempty;
+        // Readable no earlier than the cycle after the last empty read.
+        latency        = (last_empty_cycle >= edge_cycle) ? last_empty_cycle + 1 - edge_cycle : 0;
+        first_nonempty = poll_cycles[i] - edge_cycle;
         latency_measured++;
         if (int'(latency) - int'(limit) > latency_max_excess) begin
           latency_max_excess = int'(latency) - int'(limit);
@@ -136,11 +153,15 @@ class ps2_reader;
           latency_max       = latency;
           latency_max_limit = limit;
         end
+        if (first_nonempty > first_nonempty_max) begin
+          first_nonempty_max = first_nonempty;
+        end
         if (latency > limit) begin
           latency_violations++;
           ps2_tb_log::error($sformatf(
-                            "latency: event readable %0d cycles after the stop edge of cycle %0d, limit L + 4 = %0d",
-                            latency,
+                            "latency: STATUS read in cycle %0d (edge + %0d) showed EMPTY = 1 after the stop edge of cycle %0d, limit L + 4 = %0d",
+                            last_empty_cycle,
+                            last_empty_cycle - edge_cycle,
                             edge_cycle,
                             limit
                             ));

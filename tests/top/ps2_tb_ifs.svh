@@ -9,35 +9,43 @@ interface ps2_apb_if
 (
   input logic pclk
 );
-  logic                   psel;
-  logic                   penable;
-  logic                   pwrite;
-  logic            [11:0] paddr;
-  logic            [31:0] pwdata;
-  logic            [ 3:0] pstrb;
-  logic            [ 2:0] pprot;
-  logic            [31:0] prdata;
-  logic                   pready;
-  logic                   pslverr;
-  logic                   irq;
-  logic                   presetn;
-  // Cycle index: the value during the cycle that follows posedge number n.
-  longint unsigned        cycle;
-  int unsigned            idle_output_errors;
+  // Requester outputs, written by the driver as one member: the simulator
+  // tests every member a class writes for a change on each pass of its
+  // scheduling loop, so one member instead of seven.
+  apb_request_t        request;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic         [11:0] paddr;
+  logic         [31:0] pwdata;
+  logic         [ 3:0] pstrb;
+  logic         [ 2:0] pprot;
+  logic         [31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                irq;
+  logic                presetn;
+  int unsigned         idle_output_errors;
+
+  assign psel    = request.psel;
+  assign penable = request.penable;
+  assign pwrite  = request.pwrite;
+  assign paddr   = request.paddr;
+  assign pwdata  = request.pwdata;
+  assign pstrb   = request.pstrb;
+  assign pprot   = request.pprot;
 
   initial begin
-    cycle              = 0;
     idle_output_errors = 0;
   end
 
   always @(posedge pclk) begin
-    cycle <= cycle + 1;
     // Outside an access phase the completer drives pready, pslverr and prdata to 0.
     if (presetn === 1'b1 && !(psel && penable) && (pready || pslverr || prdata != 32'h0)) begin
       idle_output_errors <= idle_output_errors + 1;
       $display(
         "ERROR: %0t: cycle %0d: APB outputs not 0 outside an access phase: pready %b pslverr %b prdata 0x%08h",
-        $time, cycle, pready, pslverr, prdata);
+        $time, tb_cycle() - 1, pready, pslverr, prdata);
     end
   end
 endinterface
@@ -47,34 +55,41 @@ interface ps2_line_if
 (
   input logic pclk
 );
-  logic presetn;
+  // Everything the classes drive on the lines, as one member (one change test
+  // per pass of the scheduling loop instead of one per signal); the static
+  // initial value holds reset and releases the lines.
+  line_drive_t drive = LINE_DRIVE_RESET;
+  logic        presetn;
   // Device side of the open-drain lines: 1 pulls the line low.
-  logic dev_clk_low;
-  logic dev_data_low;
+  logic        dev_clk_low;
+  logic        dev_data_low;
   // Noise overlay on the host's input pins (XOR), shorter than the filter.
-  logic clk_glitch;
-  logic data_glitch;
+  logic        clk_glitch;
+  logic        data_glitch;
+  // A variable with a static initial value (applied before any initial
+  // block, unlike a net's), so the line trace never sees a random 1 at time 0
+  // and opens no file in other runs.
+  logic        trace_enable = 1'b0;
   // The block's output enables.
-  logic clk_oe;
-  logic data_oe;
+  logic        clk_oe;
+  logic        data_oe;
   // Bus levels (wired-AND of both drivers with the pull-up) and pin levels.
-  logic bus_clk;
-  logic bus_data;
-  logic pin_clk;
-  logic pin_data;
-  // Static initial value (applied before any initial block), so the line
-  // trace never sees a random 1 at time 0 and opens no file in other runs.
-  logic trace_enable = 1'b0;
+  logic        bus_clk;
+  logic        bus_data;
+  logic        pin_clk;
+  logic        pin_data;
+  assign presetn      = drive.presetn;
+  assign dev_clk_low  = drive.dev_clk_low;
+  assign dev_data_low = drive.dev_data_low;
+  assign clk_glitch   = drive.clk_glitch;
+  assign data_glitch  = drive.data_glitch;
+  assign bus_clk      = !(dev_clk_low || clk_oe);
+  assign bus_data     = !(dev_data_low || data_oe);
+  assign pin_clk      = bus_clk ^ clk_glitch;
+  assign pin_data     = bus_data ^ data_glitch;
 
-  assign bus_clk  = !(dev_clk_low || clk_oe);
-  assign bus_data = !(dev_data_low || data_oe);
-  assign pin_clk  = bus_clk ^ clk_glitch;
-  assign pin_data = bus_data ^ data_glitch;
-
-  longint unsigned       cycle;
-  longint unsigned       watchdog_limit;
   // Filter length the settled-edge tracker applies: the ACTIVE value, which
-  // changes in the cycle a commit releases the clock.
+  // changes in the cycle a commit releases the clock to the pending one.
   int unsigned           glitch_len_active;
   int unsigned           glitch_len_next;
 
@@ -96,25 +111,13 @@ interface ps2_line_if
   longint unsigned       oe_fall_cycle;
   int unsigned           data_oe_errors;
 
+  assign glitch_len_next = drive.glitch_len_next;
+
   initial begin
-    cycle          = 0;
-    watchdog_limit = 64'd4_000_000;
-    dev_clk_low    = 1'b0;
-    dev_data_low   = 1'b0;
-    clk_glitch     = 1'b0;
-    data_glitch    = 1'b0;
     data_oe_errors = 0;
   end
 
-  always @(posedge pclk) begin
-    cycle <= cycle + 1;
-    if (cycle >= watchdog_limit) begin
-      $display("TEST FAILED: watchdog: cycle limit %0d reached at %0t", watchdog_limit, $time);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  // Values read here are those of the cycle that ends at this edge (cycle).
+  // Values read here are those of the cycle that ends at this edge.
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       sync_clk_q <= '1;
@@ -122,9 +125,10 @@ interface ps2_line_if
       run_len           = 0;
       oe_q              = 1'b0;
       glitch_len_active = TB_GLITCH_MAX;
-      glitch_len_next   = TB_GLITCH_MAX;
     end else begin
-      int unsigned filter_cycles;
+      int unsigned     filter_cycles;
+      longint unsigned cycle;
+      cycle = tb_cycle() - 1;
       if (oe_q && !clk_oe) begin
         oe_fall_count++;
         oe_fall_cycle     = cycle;

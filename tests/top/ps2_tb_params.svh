@@ -1,5 +1,6 @@
 // Constants of the top-level testbench: the parameters of the block under
-// test, the clock period and drive point, and the STATUS field positions.
+// test, the clock period and drive point, the cycle index, and the STATUS
+// field positions.
 `ifndef PS2_TB_PARAMS_SVH
 `define PS2_TB_PARAMS_SVH
 
@@ -15,9 +16,57 @@ package ps2_tb_params_pkg;
   localparam int unsigned TB_SYNC_STAGES = 2;
 
   // pclk period and the offset of the testbench's drive point after each
-  // rising edge, in picoseconds (the package's time unit).
+  // rising edge, in picoseconds (the package's time unit). The drive point is
+  // the falling edge: nothing samples there, and the simulator evaluates the
+  // model once for both.
   localparam longint unsigned TB_CYCLE_PS = 2500;
-  localparam longint unsigned TB_DRIVE_OFFSET_PS = 625;
+  localparam longint unsigned TB_DRIVE_OFFSET_PS = TB_CYCLE_PS / 2;
+
+  // Cycle index from the time (pclk rises half a period after time 0): the
+  // number of rising edges so far, so at a drive point it is the index of
+  // the cycle that follows rising edge number n; a process woken by a rising
+  // edge sees that edge counted. No per-cycle counter to update.
+  function automatic longint unsigned tb_cycle();
+    return ($time + TB_CYCLE_PS / 2) / TB_CYCLE_PS;
+  endfunction
+
+  // Time from now to the drive point after the next rising edge (what
+  // @(posedge pclk) then the offset would wait, without an event wait).
+  function automatic longint unsigned tb_to_drive_point();
+    return TB_CYCLE_PS - ($time + TB_CYCLE_PS / 2) % TB_CYCLE_PS + TB_DRIVE_OFFSET_PS;
+  endfunction
+
+  // APB4 requester outputs, as the driver writes them.
+  typedef struct packed {
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [11:0] paddr;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+    logic [2:0]  pprot;
+  } apb_request_t;
+
+  // What the testbench drives on the PS/2 side: reset, the device's
+  // open-drain pulls, the noise overlay, and the filter length a pending
+  // commit will install (for the settled-edge tracker).
+  typedef struct packed {
+    logic       presetn;
+    logic       dev_clk_low;
+    logic       dev_data_low;
+    logic       clk_glitch;
+    logic       data_glitch;
+    logic [7:0] glitch_len_next;
+  } line_drive_t;
+
+  localparam line_drive_t LINE_DRIVE_RESET = '{
+    presetn: 1'b0,
+    dev_clk_low: 1'b0,
+    dev_data_low: 1'b0,
+    clk_glitch: 1'b0,
+    data_glitch: 1'b0,
+    glitch_len_next: 8'(TB_GLITCH_MAX)
+  };
 
   // STATUS fields.
   localparam int unsigned ST_EMPTY = 0;

@@ -26,11 +26,11 @@ class ps2_tests;
   // ------------------------------------------------------------------ helpers
 
   task automatic apply_reset();
-    line_vif.presetn = 1'b0;
+    line_vif.drive.presetn = 1'b0;
     env.wait_cycles(RESET_CYCLES);
     env.model.reset();
     env.reset_copies();
-    line_vif.presetn = 1'b1;
+    line_vif.drive.presetn = 1'b1;
     env.wait_cycles(4);
   endtask
 
@@ -641,22 +641,40 @@ class ps2_tests;
 
   // ------------------------------------------------------------------ run
 
-  task automatic run();
-    int unsigned frames;
-    if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "reference";
+  // The run's plusargs: +test=<name>, and +frames=<n> for the random test.
+  static function string test_plusarg();
+    string name;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "reference";
     end
+    return name;
+  endfunction
+
+  static function int unsigned frames_plusarg();
+    int unsigned frames;
     if (!$value$plusargs("frames=%d", frames)) begin
       frames = 100;
     end
-    env.align();
-    line_vif.watchdog_limit = (test_name == "random") ? longint'(frames) * 480_000 + 40_000_000 :
+    return frames;
+  endfunction
+
+  // Cycle limit of the run (the watchdog in tb_ps2_host): random runs scale
+  // with their frames.
+  static function longint unsigned watchdog_cycles();
+    return (test_plusarg() == "random") ? longint'(frames_plusarg()) * 480_000 + 40_000_000 :
         64'd400_000_000;
+  endfunction
+
+  task automatic run();
+    int unsigned frames;
+    test_name = test_plusarg();
+    frames    = frames_plusarg();
+    env.align();
     env.apb.idle();
-    line_vif.presetn = 1'b0;
+    line_vif.drive.presetn = 1'b0;
     env.wait_cycles(RESET_CYCLES);
     env.model.reset();
-    line_vif.presetn = 1'b1;
+    line_vif.drive.presetn = 1'b1;
     env.wait_cycles(4);
     check_reset_values("after the first reset");
     env.start_threads();

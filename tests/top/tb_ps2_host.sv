@@ -1,28 +1,28 @@
-// Top-level testbench of ps2_host: clock, the block, the open-drain PS/2
-// lines (wired-AND of the device model and the block's output enables), the
-// line trace for the sigrok-cli cross-check, and the class-based test.
-module tb_ps2_host;
-  import ps2_host_pkg::*;
+// Top-level testbench of ps2_host: the block, the open-drain PS/2 lines
+// (wired-AND of the device model and the block's output enables), the line
+// trace for the sigrok-cli cross-check, the class-based test and the cycle
+// watchdog. pclk comes from the simulation loop (main.cpp), which reads the
+// period and the cycle limit from the two outputs.
+module tb_ps2_host
   import ps2_tb_params_pkg::*;
+(
+  input  logic            pclk,
+  output longint unsigned cycle_ps,
+  output longint unsigned watchdog_cycles
+);
+  import ps2_host_pkg::*;
   import ps2_tb_pkg::*;
   timeunit 1ps; timeprecision 1ps;
 
-  logic pclk;
   logic irq;
+
+  assign cycle_ps = TB_CYCLE_PS;
 
   ps2_apb_if apb_if (.pclk(pclk));
   ps2_line_if line_if (.pclk(pclk));
 
   assign apb_if.irq     = irq;
   assign apb_if.presetn = line_if.presetn;
-
-  initial begin
-    pclk = 1'b0;
-    forever begin
-      #(TB_CYCLE_PS / 2) pclk = 1'b1;
-      #(TB_CYCLE_PS / 2) pclk = 1'b0;
-    end
-  end
 
   ps2_host #(
     .CLK_MHZ       (TB_CLK_MHZ),
@@ -60,10 +60,17 @@ module tb_ps2_host;
     .ps2_data_line(line_if.bus_data)
   );
 
+  // One timed wait, no per-cycle compare: a hang anywhere ends the run.
+  initial begin
+    watchdog_cycles = ps2_tests::watchdog_cycles();
+    #(TB_CYCLE_PS * watchdog_cycles);
+    $display("TEST FAILED: watchdog: cycle limit %0d reached at %0t", watchdog_cycles, $time);
+    $fatal(1, "watchdog");
+  end
+
   initial begin
     ps2_tests tests;
-    line_if.presetn = 1'b0;
-    tests           = new(apb_if, line_if);
+    tests = new(apb_if, line_if);
     tests.run();
     $finish;
   end
