@@ -739,8 +739,8 @@ Targets
 target                                 measured from -> to
 ====================================== ==========================================
 event readable <= L + 4 cycles         first cycle the synchronizer output shows
-                                       the stop bit's falling edge -> setup phase
-                                       of the first STATUS read that shows
+                                       the stop bit's falling edge -> first cycle
+                                       whose STATUS read (setup phase) shows
                                        EMPTY = 0 with the event at the DATA head
 COMMIT done <= TIMEOUT_US + INHIBIT_US COMMIT write access phase -> first cycle
 (in cycles: x CLK_MHZ)                 ``ps2_clk_oe_o`` is 0 with ACTIVE updated
@@ -750,8 +750,11 @@ goal 0
 ====================================== ==========================================
 
 The testbench polls STATUS with back-to-back reads, one setup phase every
-two cycles, so the measured latency is an upper bound of the true one, one
-cycle coarse at most.
+two cycles, so each frame's latency is bracketed to within one cycle: the
+last read that still shows EMPTY = 1 and the first that shows 0. The check
+fails when a read whose setup phase is L + 4 or more cycles after the edge
+still shows EMPTY = 1; the figure printed is the largest latency the reads
+prove.
 
 Verification
 ============
