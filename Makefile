@@ -83,8 +83,8 @@ $(foreach r,$(RUN_LINES),$(eval $(call RUN_RULE,$(r))))
 RESULTS := $(foreach r,$(RUN_LINES),$(BUILD)/$(word 1,$(subst @, ,$(r)))/$(word 2,$(subst @, ,$(r))).result)
 
 test:
-	rm -f $(RESULTS)
-	$(MAKE) --no-print-directory -k $(RESULTS) || true
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(RESULTS) || true
 	@cat $(RESULTS) 2>/dev/null | sort > $(BUILD)/test_summary.txt; cat $(BUILD)/test_summary.txt; \
 	runs=$(words $(RESULTS)); pass=$$(grep -c '^PASS' $(BUILD)/test_summary.txt); \
 	fail=$$((runs - pass)); echo "$$pass passed, $$fail failed"; \

@@ -19,10 +19,10 @@ module ps2_host
   input  logic                      penable,
   input  logic                      pwrite,
   input  logic [APB_ADDR_WIDTH-1:0] paddr,
-  input  logic [31:0]               pwdata,
-  input  logic [3:0]                pstrb,
-  input  logic [2:0]                pprot,
-  output logic [31:0]               prdata,
+  input  logic [              31:0] pwdata,
+  input  logic [               3:0] pstrb,
+  input  logic [               2:0] pprot,
+  output logic [              31:0] prdata,
   output logic                      pready,
   output logic                      pslverr,
   input  logic                      ps2_clk_i,
@@ -58,30 +58,34 @@ module ps2_host
   end
   if (TX_START_US < 1000 || TX_START_US > 65535 || TX_FRAME_US < 1000 || TX_FRAME_US > 65535)
   begin : g_bad_tx
-    $fatal(1, "ps2_host: TX_START_US %0d or TX_FRAME_US %0d outside 1000..65535",
-           TX_START_US, TX_FRAME_US);
+    $fatal(
+      1,
+      "ps2_host: TX_START_US %0d or TX_FRAME_US %0d outside 1000..65535",
+      TX_START_US,
+      TX_FRAME_US
+    );
   end
 
   // ------------------------------------------------------- unit interfaces
-  line_status_t        frontend_line_status;
-  line_req_t           regs_frontend_req;
-  line_req_t           tx_frontend_req;
-  ps2_config_t         regs_active_cfg;
-  logic                regs_rx_inhibit;
-  logic                tx_rx_inhibit;
-  rx_byte_t            rx_parser_byte;
-  logic                rx_regs_busy;
-  logic                rx_regs_boundary;
-  event_strobe_t       parser_fifo_event;
-  logic                regs_fifo_pop;
-  logic                regs_fifo_flush;
-  ps2_event_t          fifo_regs_head;
-  logic                fifo_regs_valid;
-  logic                fifo_regs_full;
-  logic [LEVEL_W-1:0]  fifo_regs_level;
-  logic                fifo_regs_overflow;
-  tx_request_t         regs_tx_request;
-  tx_status_t          tx_regs_status;
+  line_status_t                frontend_line_status;
+  line_req_t                   regs_frontend_req;
+  line_req_t                   tx_frontend_req;
+  ps2_config_t                 regs_active_cfg;
+  logic                        regs_rx_inhibit;
+  logic                        tx_rx_inhibit;
+  rx_byte_t                    rx_parser_byte;
+  logic                        rx_regs_busy;
+  logic                        rx_regs_boundary;
+  event_strobe_t               parser_fifo_event;
+  logic                        regs_fifo_pop;
+  logic                        regs_fifo_flush;
+  ps2_event_t                  fifo_regs_head;
+  logic                        fifo_regs_valid;
+  logic                        fifo_regs_full;
+  logic          [LEVEL_W-1:0] fifo_regs_level;
+  logic                        fifo_regs_overflow;
+  tx_request_t                 regs_tx_request;
+  tx_status_t                  tx_regs_status;
 
   // The frame transmitter is not built yet: its line request and status are
   // the idle constants, and a TX_DATA write goes nowhere.
@@ -90,99 +94,99 @@ module ps2_host
   assign tx_regs_status  = TX_STATUS_IDLE;
 
   ps2_host_line_frontend #(
-    .CLK_MHZ     (CLK_MHZ),
-    .GLITCH_MAX  (GLITCH_MAX),
-    .SYNC_STAGES (SYNC_STAGES)
+    .CLK_MHZ    (CLK_MHZ),
+    .GLITCH_MAX (GLITCH_MAX),
+    .SYNC_STAGES(SYNC_STAGES)
   ) u_frontend (
-    .pclk                       (pclk),
-    .presetn                    (presetn),
-    .ps2_clk_i                  (ps2_clk_i),
-    .ps2_data_i                 (ps2_data_i),
-    .regs_frontend_glitch_len   (regs_active_cfg.glitch_len),
-    .regs_frontend_req          (regs_frontend_req),
-    .tx_frontend_req            (tx_frontend_req),
-    .frontend_line_status       (frontend_line_status),
-    .ps2_clk_oe_o               (ps2_clk_oe_o),
-    .ps2_data_oe_o              (ps2_data_oe_o)
+    .pclk                    (pclk),
+    .presetn                 (presetn),
+    .ps2_clk_i               (ps2_clk_i),
+    .ps2_data_i              (ps2_data_i),
+    .regs_frontend_glitch_len(regs_active_cfg.glitch_len),
+    .regs_frontend_req       (regs_frontend_req),
+    .tx_frontend_req         (tx_frontend_req),
+    .frontend_line_status    (frontend_line_status),
+    .ps2_clk_oe_o            (ps2_clk_oe_o),
+    .ps2_data_oe_o           (ps2_data_oe_o)
   );
 
   ps2_host_frame_rx u_frame_rx (
-    .pclk                 (pclk),
-    .presetn              (presetn),
-    .frontend_line_status (frontend_line_status),
-    .regs_rx_enable       (regs_active_cfg.enable),
-    .regs_rx_parity       (regs_active_cfg.parity),
-    .regs_rx_timeout_us   (regs_active_cfg.timeout_us),
-    .regs_rx_inhibit      (regs_rx_inhibit),
-    .tx_rx_inhibit        (tx_rx_inhibit),
-    .rx_parser_byte       (rx_parser_byte),
-    .rx_regs_busy         (rx_regs_busy),
-    .rx_regs_boundary     (rx_regs_boundary)
+    .pclk                (pclk),
+    .presetn             (presetn),
+    .frontend_line_status(frontend_line_status),
+    .regs_rx_enable      (regs_active_cfg.enable),
+    .regs_rx_parity      (regs_active_cfg.parity),
+    .regs_rx_timeout_us  (regs_active_cfg.timeout_us),
+    .regs_rx_inhibit     (regs_rx_inhibit),
+    .tx_rx_inhibit       (tx_rx_inhibit),
+    .rx_parser_byte      (rx_parser_byte),
+    .rx_regs_busy        (rx_regs_busy),
+    .rx_regs_boundary    (rx_regs_boundary)
   );
 
   ps2_host_set2_parser u_parser (
-    .pclk                 (pclk),
-    .presetn              (presetn),
-    .rx_parser_byte       (rx_parser_byte),
-    .regs_parser_enable   (regs_active_cfg.enable),
-    .regs_parser_raw      (regs_active_cfg.raw_mode),
-    .regs_parser_suppress (regs_active_cfg.suppress),
-    .parser_fifo_event    (parser_fifo_event)
+    .pclk                (pclk),
+    .presetn             (presetn),
+    .rx_parser_byte      (rx_parser_byte),
+    .regs_parser_enable  (regs_active_cfg.enable),
+    .regs_parser_raw     (regs_active_cfg.raw_mode),
+    .regs_parser_suppress(regs_active_cfg.suppress),
+    .parser_fifo_event   (parser_fifo_event)
   );
 
   ps2_host_event_fifo #(
-    .FIFO_DEPTH (FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH)
   ) u_fifo (
-    .pclk               (pclk),
-    .presetn            (presetn),
-    .parser_fifo_event  (parser_fifo_event),
-    .regs_fifo_pop      (regs_fifo_pop),
-    .regs_fifo_flush    (regs_fifo_flush),
-    .fifo_regs_head     (fifo_regs_head),
-    .fifo_regs_valid    (fifo_regs_valid),
-    .fifo_regs_full     (fifo_regs_full),
-    .fifo_regs_level    (fifo_regs_level),
-    .fifo_regs_overflow (fifo_regs_overflow)
+    .pclk              (pclk),
+    .presetn           (presetn),
+    .parser_fifo_event (parser_fifo_event),
+    .regs_fifo_pop     (regs_fifo_pop),
+    .regs_fifo_flush   (regs_fifo_flush),
+    .fifo_regs_head    (fifo_regs_head),
+    .fifo_regs_valid   (fifo_regs_valid),
+    .fifo_regs_full    (fifo_regs_full),
+    .fifo_regs_level   (fifo_regs_level),
+    .fifo_regs_overflow(fifo_regs_overflow)
   );
 
   ps2_host_apb_regs #(
-    .CLK_MHZ        (CLK_MHZ),
-    .FIFO_DEPTH     (FIFO_DEPTH),
-    .GLITCH_MAX     (GLITCH_MAX),
-    .TIMEOUT_US     (TIMEOUT_US),
-    .INHIBIT_US     (INHIBIT_US),
-    .SYNC_STAGES    (SYNC_STAGES),
-    .APB_ADDR_WIDTH (APB_ADDR_WIDTH)
+    .CLK_MHZ       (CLK_MHZ),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .GLITCH_MAX    (GLITCH_MAX),
+    .TIMEOUT_US    (TIMEOUT_US),
+    .INHIBIT_US    (INHIBIT_US),
+    .SYNC_STAGES   (SYNC_STAGES),
+    .APB_ADDR_WIDTH(APB_ADDR_WIDTH)
   ) u_regs (
-    .pclk                 (pclk),
-    .presetn              (presetn),
-    .psel                 (psel),
-    .penable              (penable),
-    .pwrite               (pwrite),
-    .paddr                (paddr),
-    .pwdata               (pwdata),
-    .pstrb                (pstrb),
-    .pprot                (pprot),
-    .prdata               (prdata),
-    .pready               (pready),
-    .pslverr              (pslverr),
-    .frontend_line_status (frontend_line_status),
-    .rx_regs_busy         (rx_regs_busy),
-    .rx_regs_boundary     (rx_regs_boundary),
-    .parser_fifo_event    (parser_fifo_event),
-    .fifo_regs_head       (fifo_regs_head),
-    .fifo_regs_valid      (fifo_regs_valid),
-    .fifo_regs_full       (fifo_regs_full),
-    .fifo_regs_level      (fifo_regs_level),
-    .fifo_regs_overflow   (fifo_regs_overflow),
-    .tx_regs_status       (tx_regs_status),
-    .regs_fifo_pop        (regs_fifo_pop),
-    .regs_fifo_flush      (regs_fifo_flush),
-    .regs_active_cfg      (regs_active_cfg),
-    .regs_frontend_req    (regs_frontend_req),
-    .regs_rx_inhibit      (regs_rx_inhibit),
-    .regs_tx_request      (regs_tx_request),
-    .irq_o                (irq_o)
+    .pclk                (pclk),
+    .presetn             (presetn),
+    .psel                (psel),
+    .penable             (penable),
+    .pwrite              (pwrite),
+    .paddr               (paddr),
+    .pwdata              (pwdata),
+    .pstrb               (pstrb),
+    .pprot               (pprot),
+    .prdata              (prdata),
+    .pready              (pready),
+    .pslverr             (pslverr),
+    .frontend_line_status(frontend_line_status),
+    .rx_regs_busy        (rx_regs_busy),
+    .rx_regs_boundary    (rx_regs_boundary),
+    .parser_fifo_event   (parser_fifo_event),
+    .fifo_regs_head      (fifo_regs_head),
+    .fifo_regs_valid     (fifo_regs_valid),
+    .fifo_regs_full      (fifo_regs_full),
+    .fifo_regs_level     (fifo_regs_level),
+    .fifo_regs_overflow  (fifo_regs_overflow),
+    .tx_regs_status      (tx_regs_status),
+    .regs_fifo_pop       (regs_fifo_pop),
+    .regs_fifo_flush     (regs_fifo_flush),
+    .regs_active_cfg     (regs_active_cfg),
+    .regs_frontend_req   (regs_frontend_req),
+    .regs_rx_inhibit     (regs_rx_inhibit),
+    .regs_tx_request     (regs_tx_request),
+    .irq_o               (irq_o)
   );
 
 endmodule

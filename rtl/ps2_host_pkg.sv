@@ -72,12 +72,12 @@ package ps2_host_pkg;
   } rx_byte_t;
 
   typedef enum logic [2:0] {
-    RX_OFF       = 3'd0,
+    RX_OFF        = 3'd0,
     RX_WAIT_QUIET = 3'd1,
-    RX_WAIT_HIGH = 3'd2,
-    RX_IDLE      = 3'd3,
-    RX_FRAME     = 3'd4,
-    RX_HELD      = 3'd5
+    RX_WAIT_HIGH  = 3'd2,
+    RX_IDLE       = 3'd3,
+    RX_FRAME      = 3'd4,
+    RX_HELD       = 3'd5
   } rx_state_e;
 
   // ------------------------------------------------------- commit controller
@@ -109,7 +109,12 @@ package ps2_host_pkg;
     tx_error_e cause;
   } tx_status_t;
 
-  localparam tx_status_t TX_STATUS_IDLE = '{busy: 1'b0, done: 1'b0, error: 1'b0, cause: TX_ERR_NONE};
+  localparam tx_status_t TX_STATUS_IDLE = '{
+    busy: 1'b0,
+    done: 1'b0,
+    error: 1'b0,
+    cause: TX_ERR_NONE
+  };
 
   // ---------------------------------------------------------------- timing
   // Clock-high time that counts as a quiet line (arming) and as a frame
@@ -118,28 +123,28 @@ package ps2_host_pkg;
   localparam int unsigned LINE_QUIET_US = 70;
 
   // ------------------------------------------------------------- register map
-  localparam logic [11:0] REG_ID         = 12'h000;
-  localparam logic [11:0] REG_PARAM0     = 12'h004;
-  localparam logic [11:0] REG_PARAM1     = 12'h008;
-  localparam logic [11:0] REG_CONFIG     = 12'h010;
-  localparam logic [11:0] REG_ACTIVE     = 12'h014;
-  localparam logic [11:0] REG_CMD        = 12'h018;
-  localparam logic [11:0] REG_STATUS     = 12'h01C;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_PARAM0 = 12'h004;
+  localparam logic [11:0] REG_PARAM1 = 12'h008;
+  localparam logic [11:0] REG_CONFIG = 12'h010;
+  localparam logic [11:0] REG_ACTIVE = 12'h014;
+  localparam logic [11:0] REG_CMD = 12'h018;
+  localparam logic [11:0] REG_STATUS = 12'h01C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
-  localparam logic [11:0] REG_IRQ_LEVEL  = 12'h028;
-  localparam logic [11:0] REG_DATA       = 12'h02C;
-  localparam logic [11:0] REG_TX_DATA    = 12'h030;
+  localparam logic [11:0] REG_IRQ_LEVEL = 12'h028;
+  localparam logic [11:0] REG_DATA = 12'h02C;
+  localparam logic [11:0] REG_TX_DATA = 12'h030;
 
   localparam logic [31:0] ID_VALUE = 32'h5032_0100;
 
   // IRQ_STATUS / IRQ_ENABLE bit positions.
-  localparam int unsigned IRQ_OVERFLOW    = 0;
-  localparam int unsigned IRQ_ERROR       = 1;
+  localparam int unsigned IRQ_OVERFLOW = 0;
+  localparam int unsigned IRQ_ERROR = 1;
   localparam int unsigned IRQ_COMMIT_DONE = 2;
-  localparam int unsigned IRQ_TX_DONE     = 3;
-  localparam int unsigned IRQ_TX_ERROR    = 4;
-  localparam int unsigned IRQ_FIFO_LEVEL  = 5;
-  localparam int unsigned IRQ_COUNT       = 6;
+  localparam int unsigned IRQ_TX_DONE = 3;
+  localparam int unsigned IRQ_TX_ERROR = 4;
+  localparam int unsigned IRQ_FIFO_LEVEL = 5;
+  localparam int unsigned IRQ_COUNT = 6;
 
 endpackage

@@ -63,14 +63,61 @@ flow for `make pnr` only.
   combinational loop, an undriven or a multiply driven net.
 - `make pnr`: the stock OpenROAD flow on ASAP7 (outside CI).
 
-`.ci/run` installs sigrok-cli and runs the command above.
+`.ci/run` installs sigrok-cli and runs the command above with `-j$(nproc)`.
+
+Outside CI: `make pnr` (the stock OpenROAD flow on ASAP7, about 15-20
+minutes) and then `make gls` (the synthesized netlist in Icarus with the
+platform's cell models; `GLS_NETLIST=` picks another netlist and
+`GLS_PLUSARGS=+frame_speedup=10` shortens the device frames).
 
 ## What works
 
-(Filled in as units land.)
+Receive path, parser, FIFO, register file and commit controller, wired in
+`rtl/ps2_host.sv`:
+
+- line front end: synchronizer cells, microsecond tick, run-time glitch
+  filter on both lines, edge strobes, registered open-drain enables;
+- frame receiver: 11-bit frames, odd/even/ignore parity, STOP, START and
+  TIMEOUT errors, silent drop of a frame cut by the block's own clock hold,
+  quiet-line arming, commit boundary;
+- set 2 prefix parser: independent E0/F0 flags, typematic suppression,
+  raw mode, error events;
+- event FIFO with a head register, drop-newest overflow, flush;
+- APB4 register file (zero wait states, PSLVERR, pstrb), shadow and active
+  configuration, interrupts, and the commit controller (boundary wait
+  bounded by the timeout, tick-aligned INHIBIT_US hold, one-cycle swap).
+
+Verification (`make test`; every run on fixed seeds, assertions on, random
+initial state):
+
+| test directory | what it checks |
+|---|---|
+| `tests/unit/line_frontend` | tick period, glitch filter to the cycle against a model at five parameter sets, OE flops |
+| `tests/unit/frame_rx` | every outcome in each parity sense, timeout corners, holds at every edge, arming, reset mid-frame |
+| `tests/unit/set2_parser` | the reference article's sequences, prefix orders, suppression, responses, Pause, errors, raw mode, random streams |
+| `tests/unit/event_fifo` | four depths against a queue model: overflow, push and pop at full and empty, flush |
+| `tests/unit/apb_regs` | every register against a model, unmapped offsets, W1C, clamps, commits (idle, late boundary, forced, joined), the commit bound |
+| `tests/unit/ref_model` | the top-level reference model against hand-typed expected events |
+| `tests/top` | class-based testbench of the whole block: directed, reconfiguration and random tests, sigrok-cli cross-check |
+
+Bound checker modules in `sva/` are attached to every unit in the unit and
+top-level tests.
+
+Figures (from `make test`, top-level runs):
+
+| target (requirements) | figure | measured by |
+|---|---|---|
+| event readable <= L + 4 cycles after the synchronizer shows the stop edge | met on all 6,471 frames measured; worst proven latency equals the limit (the design takes max(L,1) + 3) | `make test`, `tests/top` (every run prints `FIGURE latency_max_cycles`) |
+| COMMIT finishes within TIMEOUT_US + INHIBIT_US | 239 commits, worst 0.998 of the limit (forced path at a 400 us timeout: 239,491 of 240,000 cycles); every hold exactly INHIBIT_US x CLK_MHZ cycles | `make test`, `tests/top` (`FIGURE commit_max_cycles`) and `tests/unit/apb_regs` |
+| 10,000 random frames with glitches shorter than the filter: wrong or lost events, goal 0 | 0 wrong, lost or extra over 10,055 random frames (40 runs of 250) and 237 directed frames | `make test`, `tests/top` random_1 .. random_40 (`FIGURE wrong_or_lost_events`) |
+| 400 MHz on ASAP7, no negative setup or hold slack at the slow and fast corners | worst setup slack +1,591 ps (WC), worst hold slack +5.95 ps (BC), 0 DRC violations after routing, 2,556 cells, 397 um^2 | `make pnr` (outside CI) |
+| synthesized netlist passes a top-level test from X in Icarus | passed: outputs known in and out of reset, commit, three frames, a parity error (25-33 minutes at the reference timing) | `make gls` after `make pnr` (outside CI) |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
 | Host-to-device transmit not built | specified in the specification's "Host-to-device transmit" section; the top level ties the transmitter's line request and status to their idle values, and a TX_DATA write has no effect |
+| `make test` takes about 13 minutes on this 8-core machine and an estimated 45-50 minutes on 2 cores, against the aim of about ten minutes | the 10,000 random frames at CLK_MHZ 400 are 3.97e9 cycles; with a C++ clock, lighter bench work and link-time optimization the bench runs 0.8-1 Mcycles/s with the checkers (about 4,000 instructions a cycle, half of them the assertions), 5,000 CPU-seconds for the top level |
+| The outputs-known assertions cannot fire under Verilator | Verilator simulates two states, so `$isunknown` never sees X; outputs known out of reset is checked by the gate-level run in Icarus instead |
+| sigrok-cli's ps2 decoder (libsigrokdecode 0.5) reports a byte only at the falling edge after its stop bit | the cross-check script adds a 100 ns clock pulse 60 us after each final rising edge in a copy of the trace so the decoder closes each byte; bytes are still decoded from the real line levels |
