@@ -110,8 +110,8 @@ Figures (from `make test`, top-level runs):
 | event readable <= L + 4 cycles after the synchronizer shows the stop edge | met on all 6,471 frames measured; worst proven latency equals the limit (the design takes max(L,1) + 3) | `make test`, `tests/top` (every run prints `FIGURE latency_max_cycles`) |
 | COMMIT finishes within TIMEOUT_US + INHIBIT_US | 239 commits, worst 0.998 of the limit (forced path at a 400 us timeout: 239,491 of 240,000 cycles); every hold exactly INHIBIT_US x CLK_MHZ cycles | `make test`, `tests/top` (`FIGURE commit_max_cycles`) and `tests/unit/apb_regs` |
 | 10,000 random frames with glitches shorter than the filter: wrong or lost events, goal 0 | 0 wrong, lost or extra over 10,055 random frames (40 runs of 250) and 237 directed frames | `make test`, `tests/top` random_1 .. random_40 (`FIGURE wrong_or_lost_events`) |
-| 400 MHz on ASAP7, no negative setup or hold slack at the slow and fast corners | worst setup slack +1,591 ps (WC), worst hold slack +5.95 ps (BC), 0 DRC violations after routing, 2,556 cells, 397 um^2 | `make pnr` (outside CI) |
-| synthesized netlist passes a top-level test from X in Icarus | passed: outputs known in and out of reset, commit, three frames, a parity error (25-33 minutes at the reference timing) | `make gls` after `make pnr` (outside CI) |
+| 400 MHz on ASAP7, no negative setup or hold slack at the slow and fast corners | worst setup slack +1,591 ps (WC), worst hold slack +5.95 ps (BC), 0 DRC violations after routing, 2,556 cells, 397 um^2 (run before the removal of one unreachable case default) | `make pnr` (outside CI) |
+| synthesized netlist passes a top-level test from X in Icarus | passed: outputs known in and out of reset, commit with an exact 80,000-cycle hold, three frames, a parity error; on the current netlist with `GLS_PLUSARGS=+frame_speedup=10` (257,261 cycles), and at the reference timing on the netlist of an earlier revision (25-33 minutes) | `make gls` after `make pnr` (outside CI) |
 
 ## Known issues
 
@@ -121,3 +121,19 @@ Figures (from `make test`, top-level runs):
 | `make test` takes about 13 minutes on this 8-core machine and an estimated 45-50 minutes on 2 cores, against the aim of about ten minutes | the 10,000 random frames at CLK_MHZ 400 are 3.97e9 cycles; with a C++ clock, lighter bench work and link-time optimization the bench runs 0.8-1 Mcycles/s with the checkers (about 4,000 instructions a cycle, half of them the assertions), 5,000 CPU-seconds for the top level |
 | The outputs-known assertions cannot fire under Verilator | Verilator simulates two states, so `$isunknown` never sees X; outputs known out of reset is checked by the gate-level run in Icarus instead |
 | sigrok-cli's ps2 decoder (libsigrokdecode 0.5) reports a byte only at the falling edge after its stop bit | the cross-check script adds a 100 ns clock pulse 60 us after each final rising edge in a copy of the trace so the decoder closes each byte; bytes are still decoded from the real line levels |
+| The gate-level bench does not run on the RTL in Icarus 13 | Icarus rejects named-member assignment patterns (`'{field: value}`) in the package and two units; the bench itself passed on an edited copy of the RTL |
+| `make gls` at the reference timing takes 25-33 minutes | Icarus evaluates the flop models' timing-check gates on every edge (about 2,800 net changes a cycle) |
+| Hold slack at the fast corner is +5.95 ps | met, with little margin; the flow's hold repair ran on the default corner |
+
+Weaknesses of the tests, found by the engineers or by a coverage probe (line
+coverage of `rtl/*.sv` 438/439, branches 150/151 over all runs; the one
+miss was an unreachable default, since removed):
+
+| weakness | reason |
+|---|---|
+| The random top-level runs inject no timeouts, FLUSH commands or resets | those are exercised by directed top-level runs and by the unit tests only |
+| No top-level run writes TX_DATA, pushes into a full FIFO in the same cycle as a pop, or sends FC, FD, FE or FF | covered in the unit tests of the register file, FIFO and parser |
+| A reset during a commit hold is tested in the register file's unit test, not at the top level | |
+| Recovery from an illegal state encoding is not tested | the state machines' default branches are reachable only from a corrupted state |
+| The register file test cannot run APB_ADDR_WIDTH above 12 | its bench drives 12-bit addresses |
+| A forced commit within 20 us after a stop edge duplicates that byte | the protocol's (see the specification's commit sequence); the random runs use the boundary path only |
