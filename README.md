@@ -118,7 +118,7 @@ Figures (from `make test`, top-level runs):
 | issue | reason |
 |---|---|
 | Host-to-device transmit not built | specified in the specification's "Host-to-device transmit" section; the top level ties the transmitter's line request and status to their idle values, and a TX_DATA write has no effect |
-| `make test` takes about 13 minutes on this 8-core machine and an estimated 45-50 minutes on 2 cores, against the aim of about ten minutes | the 10,000 random frames at CLK_MHZ 400 are 3.97e9 cycles; with a C++ clock, lighter bench work and link-time optimization the bench runs 0.8-1 Mcycles/s with the checkers (about 4,000 instructions a cycle, half of them the assertions), 5,000 CPU-seconds for the top level |
+| `make test` takes about 16 minutes on this 8-core machine (the whole of `.ci/run` in a fresh clone: 73 passed, 0 failed) and an estimated 45-50 minutes on 2 cores, against the aim of about ten minutes | the 10,000 random frames at CLK_MHZ 400 are 3.97e9 cycles; with a C++ clock, lighter bench work and link-time optimization the bench runs 0.8-1 Mcycles/s with the checkers (about 4,000 instructions a cycle, half of them the assertions), 5,000 CPU-seconds for the top level |
 | The outputs-known assertions cannot fire under Verilator | Verilator simulates two states, so `$isunknown` never sees X; outputs known out of reset is checked by the gate-level run in Icarus instead |
 | sigrok-cli's ps2 decoder (libsigrokdecode 0.5) reports a byte only at the falling edge after its stop bit | the cross-check script adds a 100 ns clock pulse 60 us after each final rising edge in a copy of the trace so the decoder closes each byte; bytes are still decoded from the real line levels |
 | The gate-level bench does not run on the RTL in Icarus 13 | Icarus rejects named-member assignment patterns (`'{field: value}`) in the package and two units; the bench itself passed on an edited copy of the RTL |
