@@ -58,28 +58,28 @@ is dropped and the sticky OVERFLOW bit is set).
 Ports
 =====
 
-========================== ===== ==========================================================
-port                       dir   meaning
-========================== ===== ==========================================================
-``pclk``                   in    the only clock
-``presetn``                in    active-low reset, asserted asynchronously, deasserted
-                                 synchronously to ``pclk`` by the SoC
-``psel``                   in    APB4 select
-``penable``                in    APB4 enable (access phase)
-``pwrite``                 in    APB4 write
-``paddr[APB_ADDR_WIDTH-1:0]`` in APB4 byte address; bits [1:0] are ignored
-``pwdata[31:0]``           in    APB4 write data
-``pstrb[3:0]``             in    APB4 write byte strobes; honoured on every writable field
-``pprot[2:0]``             in    APB4 protection; accepted and ignored
-``prdata[31:0]``           out   read data, from a flop
-``pready``                 out   from a flop; high in every access phase (zero wait states)
-``pslverr``                out   from a flop; high in the access phase of an unmapped offset
-``ps2_clk_i``              in    PS/2 clock pin level, asynchronous
-``ps2_data_i``             in    PS/2 data pin level, asynchronous
-``ps2_clk_oe_o``           out   1 pulls the clock line low, 0 releases it; from a flop, 0 in reset
-``ps2_data_oe_o``          out   1 pulls the data line low, 0 releases it; from a flop, 0 in reset
-``irq_o``                  out   level interrupt, active high, from a flop
-========================== ===== ==========================================================
+============================== ===== ==================================================================
+port                           dir   meaning
+============================== ===== ==================================================================
+``pclk``                       in    the only clock
+``presetn``                    in    active-low reset, asserted asynchronously, deasserted
+                                     synchronously to ``pclk`` by the SoC
+``psel``                       in    APB4 select
+``penable``                    in    APB4 enable (access phase)
+``pwrite``                     in    APB4 write
+``paddr[APB_ADDR_WIDTH-1:0]``  in    APB4 byte address; bits [1:0] are ignored
+``pwdata[31:0]``               in    APB4 write data
+``pstrb[3:0]``                 in    APB4 write byte strobes; honoured on every writable field
+``pprot[2:0]``                 in    APB4 protection; accepted and ignored
+``prdata[31:0]``               out   read data, from a flop
+``pready``                     out   from a flop; high in every access phase (zero wait states)
+``pslverr``                    out   from a flop; high in the access phase of an unmapped offset
+``ps2_clk_i``                  in    PS/2 clock pin level, asynchronous
+``ps2_data_i``                 in    PS/2 data pin level, asynchronous
+``ps2_clk_oe_o``               out   1 pulls the clock line low, 0 releases it; from a flop, 0 in reset
+``ps2_data_oe_o``              out   1 pulls the data line low, 0 releases it; from a flop, 0 in reset
+``irq_o``                      out   level interrupt, active high, from a flop
+============================== ===== ==================================================================
 
 The lines are open drain with an external pull-up: the core never drives a
 1. A pad ring ties each ``*_oe_o`` to the pad's output enable with the
@@ -337,19 +337,19 @@ Until the transmitter is built, its request is the idle constant
 Front end ports (``ps2_host_line_frontend``)
 --------------------------------------------
 
-=============================== ===== ================================================
-port                            dir   meaning
-=============================== ===== ================================================
-``pclk``, ``presetn``           in    clock, asynchronous active-low reset
-``ps2_clk_i``, ``ps2_data_i``   in    pins
-``regs_frontend_glitch_len[7:0]`` in  ACTIVE.GLITCH_LEN
-``regs_frontend_req``           in    ``line_req_t`` from the commit controller
-``tx_frontend_req``             in    ``line_req_t`` from the transmitter
-``frontend_line_status``        out   ``line_status_t``: us_tick, clk_level,
-                                      data_level, clk_fall, clk_rise (all from flops)
-``ps2_clk_oe_o``                out   clock output enable
-``ps2_data_oe_o``               out   data output enable
-=============================== ===== ================================================
+================================== ===== ===============================================
+port                               dir   meaning
+================================== ===== ===============================================
+``pclk``, ``presetn``              in    clock, asynchronous active-low reset
+``ps2_clk_i``, ``ps2_data_i``      in    pins
+``regs_frontend_glitch_len[7:0]``  in    ACTIVE.GLITCH_LEN
+``regs_frontend_req``              in    ``line_req_t`` from the commit controller
+``tx_frontend_req``                in    ``line_req_t`` from the transmitter
+``frontend_line_status``           out   ``line_status_t``: us_tick, clk_level,
+                                         data_level, clk_fall, clk_rise (all from flops)
+``ps2_clk_oe_o``                   out   clock output enable
+``ps2_data_oe_o``                  out   data output enable
+================================== ===== ===============================================
 
 Parameters: ``CLK_MHZ``, ``GLITCH_MAX``, ``SYNC_STAGES``.
 
@@ -445,20 +445,20 @@ Outputs
 Receiver ports (``ps2_host_frame_rx``)
 --------------------------------------
 
-================================ ===== ============================================
-port                             dir   meaning
-================================ ===== ============================================
-``pclk``, ``presetn``            in    clock, reset
-``frontend_line_status``         in    ``line_status_t``
-``regs_rx_enable``               in    ACTIVE.ENABLE
-``regs_rx_parity``               in    ACTIVE.PARITY (``parity_sense_e``)
-``regs_rx_timeout_us[15:0]``     in    ACTIVE.TIMEOUT_US
-``regs_rx_inhibit``              in    commit controller holds the clock
-``tx_rx_inhibit``                in    transmitter owns the line (0 until built)
-``rx_parser_byte``               out   ``rx_byte_t``, registered
-``rx_regs_busy``                 out   inside a frame
-``rx_regs_boundary``             out   frame boundary for the commit controller
-================================ ===== ============================================
+============================= ===== =========================================
+port                          dir   meaning
+============================= ===== =========================================
+``pclk``, ``presetn``         in    clock, reset
+``frontend_line_status``      in    ``line_status_t``
+``regs_rx_enable``            in    ACTIVE.ENABLE
+``regs_rx_parity``            in    ACTIVE.PARITY (``parity_sense_e``)
+``regs_rx_timeout_us[15:0]``  in    ACTIVE.TIMEOUT_US
+``regs_rx_inhibit``           in    commit controller holds the clock
+``tx_rx_inhibit``             in    transmitter owns the line (0 until built)
+``rx_parser_byte``            out   ``rx_byte_t``, registered
+``rx_regs_busy``              out   inside a frame
+``rx_regs_boundary``          out   frame boundary for the commit controller
+============================= ===== =========================================
 
 Set 2 prefix parser
 ===================
@@ -501,16 +501,16 @@ any other byte               emit {0, 0, break, extended, byte}; clear flags
 Parser ports (``ps2_host_set2_parser``)
 ---------------------------------------
 
-============================ ===== ===============================================
-port                         dir   meaning
-============================ ===== ===============================================
-``pclk``, ``presetn``        in    clock, reset
-``rx_parser_byte``           in    ``rx_byte_t``
-``regs_parser_enable``       in    ACTIVE.ENABLE
-``regs_parser_raw``          in    ACTIVE.RAW
-``regs_parser_suppress``     in    ACTIVE.SUPPRESS
-``parser_fifo_event``        out   ``event_strobe_t`` {valid, word}, registered
-============================ ===== ===============================================
+========================= ===== ============================================
+port                      dir   meaning
+========================= ===== ============================================
+``pclk``, ``presetn``     in    clock, reset
+``rx_parser_byte``        in    ``rx_byte_t``
+``regs_parser_enable``    in    ACTIVE.ENABLE
+``regs_parser_raw``       in    ACTIVE.RAW
+``regs_parser_suppress``  in    ACTIVE.SUPPRESS
+``parser_fifo_event``     out   ``event_strobe_t`` {valid, word}, registered
+========================= ===== ============================================
 
 Event FIFO
 ==========
@@ -535,19 +535,19 @@ Event FIFO
 FIFO ports (``ps2_host_event_fifo``)
 ------------------------------------
 
-=============================== ===== =========================================
-port                            dir   meaning
-=============================== ===== =========================================
-``pclk``, ``presetn``           in    clock, reset
-``parser_fifo_event``           in    ``event_strobe_t`` push
-``regs_fifo_pop``               in    pop strobe
-``regs_fifo_flush``             in    flush strobe
-``fifo_regs_head``              out   ``ps2_event_t`` head, from a flop
-``fifo_regs_valid``             out   head valid (not empty)
-``fifo_regs_full``              out   full
-``fifo_regs_level[LEVEL_W-1:0]`` out  level, LEVEL_W = $clog2(FIFO_DEPTH + 1)
-``fifo_regs_overflow``          out   one-cycle strobe: a push was dropped
-=============================== ===== =========================================
+================================= ===== =======================================
+port                              dir   meaning
+================================= ===== =======================================
+``pclk``, ``presetn``             in    clock, reset
+``parser_fifo_event``             in    ``event_strobe_t`` push
+``regs_fifo_pop``                 in    pop strobe
+``regs_fifo_flush``               in    flush strobe
+``fifo_regs_head``                out   ``ps2_event_t`` head, from a flop
+``fifo_regs_valid``               out   head valid (not empty)
+``fifo_regs_full``                out   full
+``fifo_regs_level[LEVEL_W-1:0]``  out   level, LEVEL_W = $clog2(FIFO_DEPTH + 1)
+``fifo_regs_overflow``            out   one-cycle strobe: a push was dropped
+================================= ===== =======================================
 
 Parameter: ``FIFO_DEPTH``. RAM wrapper ports: ``clk``, ``wr_en``,
 ``wr_addr``, ``wr_data``, ``rd_addr``, ``rd_data`` (parameters ``WIDTH``,
@@ -607,50 +607,50 @@ States: ``COMMIT_IDLE`` -> ``COMMIT_WAIT_BOUNDARY`` -> ``COMMIT_INHIBIT`` ->
 Commit controller ports (``ps2_host_commit_ctrl``, inside the register file)
 -------------------------------------------------------------------------------
 
-=============================== ===== =========================================
-port                            dir   meaning
-=============================== ===== =========================================
-``pclk``, ``presetn``           in    clock, reset
-``us_tick``                     in    microsecond tick
-``regs_commit_write``           in    COMMIT written (access-phase strobe)
-``regs_commit_timeout_us[15:0]`` in   ACTIVE.TIMEOUT_US
-``rx_commit_boundary``          in    receiver boundary
-``commit_regs_hold``            out   clock hold request (state INHIBIT)
-``commit_regs_swap``            out   one-cycle swap strobe (state SWAP)
-``commit_regs_done``            out   one-cycle done strobe (state RELEASE)
-``commit_regs_busy``            out   state not IDLE
-=============================== ===== =========================================
+================================= ===== =====================================
+port                              dir   meaning
+================================= ===== =====================================
+``pclk``, ``presetn``             in    clock, reset
+``us_tick``                       in    microsecond tick
+``regs_commit_write``             in    COMMIT written (access-phase strobe)
+``regs_commit_timeout_us[15:0]``  in    ACTIVE.TIMEOUT_US
+``rx_commit_boundary``            in    receiver boundary
+``commit_regs_hold``              out   clock hold request (state INHIBIT)
+``commit_regs_swap``              out   one-cycle swap strobe (state SWAP)
+``commit_regs_done``              out   one-cycle done strobe (state RELEASE)
+``commit_regs_busy``              out   state not IDLE
+================================= ===== =====================================
 
 Parameter: ``INHIBIT_US``.
 
 Register file ports (``ps2_host_apb_regs``)
 -------------------------------------------
 
-=============================== ===== =========================================
-port                            dir   meaning
-=============================== ===== =========================================
-APB4 ports of the top level     --    as in `Ports`_
-``frontend_line_status``        in    ``line_status_t`` (tick and levels)
-``rx_regs_busy``                in    STATUS.RX_BUSY
-``rx_regs_boundary``            in    to the commit controller
-``parser_fifo_event``           in    ``event_strobe_t``, for IRQ ERROR
-``fifo_regs_head``              in    ``ps2_event_t``
-``fifo_regs_valid``             in    head valid
-``fifo_regs_full``              in    full
-``fifo_regs_level``             in    level
-``fifo_regs_overflow``          in    overflow strobe
-``tx_regs_status``              in    ``tx_status_t`` (``TX_STATUS_IDLE`` until built)
-``regs_fifo_pop``               out   DATA read of a valid head (access phase)
-``regs_fifo_flush``             out   CMD.FLUSH (access phase)
-``regs_active_cfg``             out   ``ps2_config_t`` ACTIVE, from flops
-``regs_frontend_req``           out   ``line_req_t`` {commit hold, 0}
-``regs_rx_inhibit``             out   commit hold or swap (receiver hold input)
-``regs_tx_request``             out   ``tx_request_t``: TX_DATA written
-``irq_o``                       out   interrupt
-=============================== ===== =========================================
+============================ ===== ================================================
+port                         dir   meaning
+============================ ===== ================================================
+APB4 ports of the top level  --    as in `Ports`_
+``frontend_line_status``     in    ``line_status_t`` (tick and levels)
+``rx_regs_busy``             in    STATUS.RX_BUSY
+``rx_regs_boundary``         in    to the commit controller
+``parser_fifo_event``        in    ``event_strobe_t``, for IRQ ERROR
+``fifo_regs_head``           in    ``ps2_event_t``
+``fifo_regs_valid``          in    head valid
+``fifo_regs_full``           in    full
+``fifo_regs_level``          in    level
+``fifo_regs_overflow``       in    overflow strobe
+``tx_regs_status``           in    ``tx_status_t`` (``TX_STATUS_IDLE`` until built)
+``regs_fifo_pop``            out   DATA read of a valid head (access phase)
+``regs_fifo_flush``          out   CMD.FLUSH (access phase)
+``regs_active_cfg``          out   ``ps2_config_t`` ACTIVE, from flops
+``regs_frontend_req``        out   ``line_req_t`` {commit hold, 0}
+``regs_rx_inhibit``          out   commit hold or swap (receiver hold input)
+``regs_tx_request``          out   ``tx_request_t``: TX_DATA written
+``irq_o``                    out   interrupt
+============================ ===== ================================================
 
-Parameters: all of the top level's except ``SYNC_STAGES``'s use, which only
-PARAM1 shows.
+Parameters: those of the top level except the transmit timing;
+``SYNC_STAGES`` only feeds PARAM1.
 
 Host-to-device transmit
 =======================
