@@ -41,7 +41,7 @@ cycle-exact unit behaviour, targets, test plan).
 | `sva/` | bound checker modules (assertions) |
 | `tests/unit/<unit>/` | unit testbenches: `files.f`, `runs.txt`, sources |
 | `tests/top/` | top-level class-based testbench |
-| `tests/cases/` | test inputs written for this project |
+| `tests/gls/` | gate-level test of the synthesized netlist (Icarus) |
 | `doc/ps2_host.rst` | specification |
 | `flow/` | OpenROAD config.mk, SDC, the Yosys elaboration script, lint waivers |
 
