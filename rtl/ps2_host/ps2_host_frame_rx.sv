@@ -29,6 +29,11 @@ module ps2_host_frame_rx
   localparam logic [EDGE_W-1:0] EDGES_LEFT_PARITY = EDGE_W'(2);
   localparam logic [EDGE_W-1:0] EDGES_LEFT_STOP = EDGE_W'(1'b1);
   localparam logic [QUIET_W-1:0] QUIET_LOAD = QUIET_W'(LINE_QUIET_US);
+  // The quiet count at or below this: the clock has been high REARM_QUIET_US,
+  // longer than the protocol's 50 us longest in-frame high phase and shorter
+  // than the 55 us after a stop rise at which a legal device's next start
+  // edge can fall.
+  localparam logic [QUIET_W-1:0] QUIET_REARM = QUIET_W'(LINE_QUIET_US - REARM_QUIET_US);
   // The quiet count at or below this: the clock has been high POST_STOP_US.
   localparam logic [QUIET_W-1:0] QUIET_POST_STOP = QUIET_W'(LINE_QUIET_US - POST_STOP_US);
   localparam logic [GUARD_W-1:0] GUARD_LOAD = GUARD_W'(GUARD_MAX_US);
@@ -38,6 +43,9 @@ module ps2_host_frame_rx
 
   if (LINE_QUIET_US < 1 || LINE_QUIET_US >= 2 ** QUIET_W) begin : g_bad_quiet
     $fatal(1, "ps2_host_frame_rx: LINE_QUIET_US %0d does not fit the quiet counter", LINE_QUIET_US);
+  end
+  if (REARM_QUIET_US < 1 || REARM_QUIET_US >= LINE_QUIET_US) begin : g_bad_rearm
+    $fatal(1, "ps2_host_frame_rx: REARM_QUIET_US %0d not below LINE_QUIET_US", REARM_QUIET_US);
   end
   if (POST_STOP_US < 1 || POST_STOP_US >= LINE_QUIET_US) begin : g_bad_post_stop
     $fatal(1, "ps2_host_frame_rx: POST_STOP_US %0d not below LINE_QUIET_US", POST_STOP_US);
@@ -61,12 +69,15 @@ module ps2_host_frame_rx
 
   // ------------------------------------------------------------ quiet timer
   // Reloaded while the clock is low, counts ticks while it is high and rests
-  // at 0: quiet from 69 to 70 us after the rising edge.
+  // at 0: re-armed from 51 to 52 us after the rising edge, quiet (the frame
+  // boundary) from 69 to 70 us.
   logic      [QUIET_W-1:0] quiet_count_q;
   logic                    line_quiet;
+  logic                    line_rearm;
   logic                    quiet_count_dec;
 
   assign line_quiet      = (quiet_count_q == '0);
+  assign line_rearm      = (quiet_count_q <= QUIET_REARM);
   assign quiet_count_dec = us_tick && !line_quiet;
 
   always_ff @(posedge pclk or negedge presetn) begin
@@ -185,7 +196,7 @@ module ps2_host_frame_rx
           end
         end
         RX_WAIT_QUIET: begin
-          if (line_quiet) begin
+          if (line_rearm) begin
             state_d = RX_IDLE;
           end
         end
@@ -210,7 +221,8 @@ module ps2_host_frame_rx
             rx_byte_d.valid = 1'b1;
             rx_byte_d.data  = data_shift_q;
             if (data_level != STOP_BIT) begin
-              // Alignment is lost: re-arm only on a quiet line.
+              // Alignment is lost: re-arm only after a high clock longer
+              // than any in-frame high phase.
               state_d         = RX_WAIT_QUIET;
               rx_byte_d.error = 1'b1;
               rx_byte_d.cause = CAUSE_STOP;

@@ -148,10 +148,17 @@ package ps2_host_pkg;
   } tx_status_t;
 
   // ---------------------------------------------------------------- timing
-  // Clock-high time that counts as a quiet line (arming) and as a frame
-  // boundary (commit): above the 50 us longest in-frame high phase, below
-  // the 110 us the reference device leaves between bytes.
+  // Clock-high time that counts as a frame boundary (commit) and the quiet
+  // counter's load: above the 50 us longest in-frame high phase, below the
+  // 110 us the reference device leaves between bytes.
   localparam int unsigned LINE_QUIET_US = 70;
+
+  // Clock-high time after which the receiver re-arms after reset or a STOP,
+  // START or TIMEOUT error: above the 50 us longest in-frame high phase, so
+  // a mid-frame edge is never taken for a start bit, and below the 55 us
+  // after the stop bit's rising edge at which a legal device's next start
+  // edge can fall, so the frames right behind an error are not lost.
+  localparam int unsigned REARM_QUIET_US = 52;
 
   // Post-stop guard: a forced hold waits until the clock has been high
   // POST_STOP_US after a stop edge, so the device has retested the clock
