@@ -3,9 +3,10 @@
 // resume per edge, a clock input two evaluations per cycle), runs the model's
 // own timed events in between, stops on $finish or on the cycle watchdog, and
 // prints the simulation rate.
-// Exit code 0 only for a run that reached $finish with no error. The run's
-// files go beside the build's test folder (<BUILD>/tests/ps2_host/top, the binary is
-// <BUILD>/tests/ps2_host/top/obj/sim), passed to the bench as +out_dir.
+// Exit code 0 only for a run that reached $finish with no error and the
+// bench's verdict clear. The run's files go beside the build's test folder
+// (<BUILD>/tests/ps2_host/top, the binary is <BUILD>/tests/ps2_host/top/obj/sim),
+// passed to the bench as +out_dir.
 #include "Vtb_ps2_host.h"
 #include "verilated.h"
 
@@ -88,6 +89,10 @@ int main(int argc, char** argv) {
   // fatal path exits with 1 before this point).
   if (context->gotError() || context->errorCount() != 0) {
     std::printf("TEST FAILED: main: simulation reported %d errors\n", context->errorCount());
+    return 1;
+  }
+  if (top->run_failed) {
+    std::printf("TEST FAILED: main: the bench's verdict is failed\n");
     return 1;
   }
   return 0;

@@ -41,6 +41,15 @@ class ps2_device;
   localparam int unsigned PHASE_MAX_US = 50;
   localparam int unsigned EDGE_MARGIN_US = 5;
   localparam int unsigned BIT_PERIOD_MAX_US = 90;
+  // The protocol's fastest device ("The PS/2 Mouse/Keyboard Protocol",
+  // communication): 16.7 kHz, clock low and high 30 us each, data changed
+  // half-way through the high phase, the clock retested 5 us after the stop
+  // bit's rising edge, the start bit driven 5 us before its falling edge, so
+  // the next start edge comes 60 us after the previous stop rise.
+  localparam int unsigned FAST_PHASE_US = 30;
+  localparam int unsigned FAST_DATA_AFTER_RISE_US = 15;
+  localparam int unsigned FAST_RETEST_US = 5;
+  localparam int unsigned FAST_START_SETUP_US = 5;
   // Cycles between the window opening and the stop edge (the reader wakes
   // at least every 400 cycles when idle).
   localparam int unsigned WINDOW_LEAD_CYCLES = 1200;
@@ -66,6 +75,9 @@ class ps2_device;
   ps2_glitch                glitch;
 
   bit                       random_timing;
+  // The protocol's fastest timing and shortest gap between frames, instead of
+  // the reference figures (random_timing ignored while set).
+  bit                       fast_timing;
   bit                       parity_even;
   // Frame timeout in effect (for stalls).
   int unsigned              timeout_us;
@@ -93,6 +105,10 @@ class ps2_device;
   int unsigned              bytes_done;
   int unsigned              start_falls;
   longint unsigned          last_start_fall_cycle;
+  // Every release of the device's clock, and the shortest and longest time
+  // from one to the next start edge.
+  longint unsigned          last_clock_rise_cycle;
+  longint unsigned          start_gap_min_cycles;
   longint unsigned          last_stop_rise_cycle;
   int unsigned              pulse_now;
   int unsigned              ambiguous_holds;
@@ -110,6 +126,7 @@ class ps2_device;
   bit                       host_glitch;
   int unsigned              host_period_min_us;
   int unsigned              host_period_max_us;
+  int unsigned              rts_delay_min_us;
   int unsigned              rts_delay_max_us;
   host_rx_t                 host_rx_log           [             $];
   int unsigned              host_transfers;
@@ -124,36 +141,40 @@ class ps2_device;
   bit                       line_busy;
 
   function new(virtual ps2_line_if vif, ps2_ref_model model, ps2_glitch glitch);
-    this.vif           = vif;
-    this.model         = model;
-    this.glitch        = glitch;
-    random_timing      = 1'b0;
-    parity_even        = 1'b0;
-    timeout_us         = TB_TIMEOUT_US;
-    last_after_stop    = REF_AFTER_US * TB_CLK_MHZ;
-    resolve_pending    = 1'b0;
-    stop_window        = 1'b0;
-    frames_received    = 0;
-    attempts           = 0;
-    aborts             = 0;
-    start_errors       = 0;
-    timeouts           = 0;
-    bytes_done         = 0;
-    start_falls        = 0;
-    pulse_now          = 0;
-    ambiguous_holds    = 0;
-    post_stop_resends  = 0;
-    responder          = new();
-    next_fault         = HOST_RX_OK;
-    stall_after_clocks = 5;
-    host_glitch        = 1'b0;
-    host_period_min_us = HOST_PERIOD_MIN_US;
-    host_period_max_us = HOST_PERIOD_MAX_US;
-    rts_delay_max_us   = 100;
-    host_transfers     = 0;
-    host_falls_seen    = 0;
-    host_rises_seen    = 0;
-    line_busy          = 1'b0;
+    this.vif              = vif;
+    this.model            = model;
+    this.glitch           = glitch;
+    random_timing         = 1'b0;
+    fast_timing           = 1'b0;
+    parity_even           = 1'b0;
+    timeout_us            = TB_TIMEOUT_US;
+    last_after_stop       = REF_AFTER_US * TB_CLK_MHZ;
+    resolve_pending       = 1'b0;
+    stop_window           = 1'b0;
+    frames_received       = 0;
+    attempts              = 0;
+    aborts                = 0;
+    start_errors          = 0;
+    timeouts              = 0;
+    bytes_done            = 0;
+    start_falls           = 0;
+    last_clock_rise_cycle = 0;
+    start_gap_min_cycles  = 64'hFFFF_FFFF_FFFF_FFFF;
+    pulse_now             = 0;
+    ambiguous_holds       = 0;
+    post_stop_resends     = 0;
+    responder             = new();
+    next_fault            = HOST_RX_OK;
+    stall_after_clocks    = 5;
+    host_glitch           = 1'b0;
+    host_period_min_us    = HOST_PERIOD_MIN_US;
+    host_period_max_us    = HOST_PERIOD_MAX_US;
+    rts_delay_min_us      = RTS_DELAY_MIN_US;
+    rts_delay_max_us      = 100;
+    host_transfers        = 0;
+    host_falls_seen       = 0;
+    host_rises_seen       = 0;
+    line_busy             = 1'b0;
   endfunction
 
   static function longint unsigned us(int unsigned microseconds);
@@ -188,6 +209,16 @@ class ps2_device;
       setup_cycles[k] = us(REF_SETUP_US);
       low_cycles[k]   = us(REF_LOW_US);
       after_cycles[k] = us(REF_AFTER_US);
+    end
+    if (fast_timing) begin
+      for (int k = 0; k < BITS_PER_FRAME; k++) begin
+        setup_cycles[k] = us(FAST_PHASE_US - FAST_DATA_AFTER_RISE_US);
+        low_cycles[k]   = us(FAST_PHASE_US);
+        after_cycles[k] = us(FAST_DATA_AFTER_RISE_US);
+      end
+      setup_cycles[0]          = us(FAST_START_SETUP_US);
+      after_cycles[STOP_INDEX] = us(FAST_RETEST_US);
+      return;
     end
     if (!random_timing) begin
       return;
@@ -228,12 +259,23 @@ class ps2_device;
 
   // One byte. parity_fault sends the wrong parity for the device's sense;
   // stop_bit 0 and start_bit 1 make framing faults; stall_after k > 0 stops
-  // clocking after pulse k for longer than the timeout, then gives the byte up.
+  // clocking after pulse k for stall_us (0: longer than the timeout), the
+  // clock released (high) or, with stall_low, held low from the pulse's
+  // falling edge, then gives the byte up.
   // Waits while serve_host has the lines (a host transfer and its replies).
   task automatic send_frame(bit [7:0] data, bit parity_fault = 1'b0, bit stop_bit = 1'b1,
-                            bit start_bit = 1'b0, int unsigned stall_after = 0);
+                            bit start_bit = 1'b0, int unsigned stall_after = 0,
+                            bit stall_low = 1'b0, int unsigned stall_us = 0);
     acquire_lines();
-    send_frame_locked(data, parity_fault, stop_bit, start_bit, stall_after);
+    send_frame_locked(data, parity_fault, stop_bit, start_bit, stall_after, stall_low, stall_us);
+    line_busy = 1'b0;
+  endtask
+
+  // A lone clock pulse with data high (a start bit read as 1), then nothing:
+  // the clock is retested as after a stop bit and the byte given up.
+  task automatic send_lone_pulse();
+    acquire_lines();
+    send_frame_locked(8'h00, .start_bit(1'b1), .lone_pulse(1'b1));
     line_busy = 1'b0;
   endtask
 
@@ -247,7 +289,9 @@ class ps2_device;
 
   // send_frame with the lines already owned (also the replies to the host).
   task automatic send_frame_locked(bit [7:0] data, bit parity_fault = 1'b0, bit stop_bit = 1'b1,
-                                   bit start_bit = 1'b0, int unsigned stall_after = 0);
+                                   bit start_bit = 1'b0, int unsigned stall_after = 0,
+                                   bit stall_low = 1'b0, int unsigned stall_us = 0,
+                                   bit lone_pulse = 1'b0);
     bit [BITS_PER_FRAME-1:0] frame_bits;
     bit                      parity_bit;
     parity_bit = parity_of(data) ^ parity_fault;
@@ -277,6 +321,10 @@ class ps2_device;
       gap_rest = us(REF_GAP_US - REF_WAIT_US);
       if (last_after_stop + setup_cycles[0] + d5 < gap_rest) begin
         d5 = gap_rest - last_after_stop - setup_cycles[0];
+      end
+      // The fastest device drives the start bit straight after the 50 us.
+      if (fast_timing) begin
+        d5 = 0;
       end
       wait_cycles(d5);
       uncut   = 1'b1;
@@ -312,6 +360,17 @@ class ps2_device;
         if (k == 0 && uncut) begin
           start_falls++;
           last_start_fall_cycle = tb_cycle();
+          if (last_clock_rise_cycle != 0 &&
+              tb_cycle() - last_clock_rise_cycle < start_gap_min_cycles) begin
+            start_gap_min_cycles = tb_cycle() - last_clock_rise_cycle;
+          end
+        end
+        if (stall_after != 0 && k + 1 == stall_after && stall_low && k < STOP_INDEX) begin
+          // The clock held low from this falling edge: a stall, then the
+          // release of both lines ends the byte.
+          stall(uncut, 1'b1, stall_us);
+          pulse_now = 0;
+          return;
         end
         glitch.near_edge(ps2_glitch::LINE_CLK, low_cycles[k]);
         resolve_here = (k == STOP_INDEX && start_bit == 1'b0) || (k == 0 && start_bit == 1'b1);
@@ -348,6 +407,7 @@ class ps2_device;
           uncut = 1'b0;
         end
         vif.drive.dev_clk_low = 1'b0;
+        last_clock_rise_cycle = tb_cycle();
         if (k == STOP_INDEX) begin
           last_stop_rise_cycle = tb_cycle();
         end
@@ -355,7 +415,8 @@ class ps2_device;
           traced_bytes.push_back(data);
         end
         glitch.near_edge(ps2_glitch::LINE_CLK, 0);
-        wait_cycles(after_cycles[k]);
+        // A lone pulse is the attempt's last: retested as after a stop bit.
+        wait_cycles(lone_pulse ? after_cycles[STOP_INDEX] : after_cycles[k]);
         // Steps 6 and 9: a low clock here means the host holds it: resend.
         if (!vif.bus_clk) begin
           aborts++;
@@ -364,8 +425,14 @@ class ps2_device;
           aborted = 1'b1;
           break;
         end
+        if (lone_pulse) begin
+          last_after_stop = after_cycles[STOP_INDEX];
+          bytes_done++;
+          pulse_now = 0;
+          return;
+        end
         if (stall_after != 0 && k + 1 == stall_after) begin
-          stall(uncut);
+          stall(uncut, 1'b0, stall_us);
           pulse_now = 0;
           return;
         end
@@ -409,15 +476,25 @@ class ps2_device;
     stop_resolved = 1'b1;
   endfunction
 
-  // A frame that stops clocking: clock released (high) past the timeout.
-  task automatic stall(bit uncut);
+  // A frame that stops clocking for stall_us (0: 200 us past the timeout),
+  // the clock released (high) or held low, then both lines released. A
+  // released low clock is the byte's last rising edge: the clock is retested
+  // after it as after a stop bit.
+  task automatic stall(bit uncut, bit clock_low, int unsigned stall_us);
     if (uncut) begin
       timeouts++;
       model.timeout_error();
     end
-    wait_cycles(us(timeout_us + 200));
+    wait_cycles(us((stall_us != 0) ? stall_us : timeout_us + 200));
     vif.drive.dev_data_low = 1'b0;
     last_after_stop        = us(REF_AFTER_US);
+    if (clock_low) begin
+      vif.drive.dev_clk_low = 1'b0;
+      last_clock_rise_cycle = tb_cycle();
+      glitch.near_edge(ps2_glitch::LINE_CLK, 0);
+      wait_cycles(after_cycles[STOP_INDEX]);
+      last_after_stop = after_cycles[STOP_INDEX];
+    end
     bytes_done++;
   endtask
 
@@ -506,6 +583,7 @@ class ps2_device;
     bit              [HOST_CLOCKS-1:0] bits;
     longint unsigned                   first_wait;
     int unsigned                       stall_clocks;
+    int unsigned                       delay_min_us;
     int unsigned                       delay_max_us;
     plan_host_timing();
     bits         = '0;
@@ -514,8 +592,9 @@ class ps2_device;
       stall_clocks = (stall_after_clocks < 1) ? 1 :
           (stall_after_clocks > HOST_CLOCKS - 1) ? HOST_CLOCKS - 1 : stall_after_clocks;
     end
-    delay_max_us = (rts_delay_max_us > RTS_DELAY_MIN_US) ? rts_delay_max_us : RTS_DELAY_MIN_US;
-    first_wait   = $urandom_range(us(delay_max_us), us(RTS_DELAY_MIN_US));
+    delay_min_us = (rts_delay_min_us > RTS_DELAY_MIN_US) ? rts_delay_min_us : RTS_DELAY_MIN_US;
+    delay_max_us = (rts_delay_max_us > delay_min_us) ? rts_delay_max_us : delay_min_us;
+    first_wait   = $urandom_range(us(delay_max_us), us(delay_min_us));
     glitch.near_edge(ps2_glitch::LINE_CLK, first_wait);
     wait_cycles(first_wait);
     if (vif.bus_data) begin

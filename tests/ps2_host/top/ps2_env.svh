@@ -48,8 +48,8 @@ class ps2_env;
   ps2_config_t              active;
   bit                       seq_processing;
   // Sequencer monitor inputs, and the transmit jobs it has seen end.
-  seq_event_t               seq_events         [$];
-  ps2_seq_job               tx_finished        [$];
+  seq_event_t               seq_events                  [$];
+  ps2_seq_job               tx_finished                 [$];
   int unsigned              tx_outstanding;
   int unsigned              releases_seen;
   int unsigned              holds_seen;
@@ -58,8 +58,8 @@ class ps2_env;
   longint unsigned          last_commit_cycle;
   // Host bytes as the line carried them, with the device's traced byte count
   // at the write (for the merged list the decoder must find).
-  int unsigned              host_trace_position[$];
-  bit                 [7:0] host_trace_byte    [$];
+  int unsigned              host_trace_position         [$];
+  bit                 [7:0] host_trace_byte             [$];
   // Transfers the device logged for bytes a reset cut (not checked).
   int unsigned              tx_cut_by_reset;
   int unsigned              tx_cut_logged;
@@ -67,9 +67,14 @@ class ps2_env;
   int unsigned              tx_refusals;
   int unsigned              tx_errors_seen;
   // Figures.
+  // Commits measured from their write: those written while a transmit was
+  // queued or running (they wait behind it) apart from the others.
   int unsigned              commits_done;
   longint unsigned          commit_max_cycles;
   longint unsigned          commit_max_limit;
+  int unsigned              commits_behind_tx;
+  longint unsigned          commit_behind_tx_max_cycles;
+  longint unsigned          commit_behind_tx_max_limit;
   int unsigned              tx_count;
   int unsigned              tx_violations;
   longint unsigned          tx_max_cycles;
@@ -91,6 +96,9 @@ class ps2_env;
     commits_done = 0;
     commit_max_cycles = 0;
     commit_max_limit = 0;
+    commits_behind_tx = 0;
+    commit_behind_tx_max_cycles = 0;
+    commit_behind_tx_max_limit = 0;
     tx_count = 0;
     tx_violations = 0;
     tx_max_cycles = 0;
@@ -566,8 +574,9 @@ class ps2_env;
     seq.current.hold_done = 1'b1;
   endtask
 
-  // A COMMIT release: the bound of every write it took, from the job's start
-  // when it waited behind a transmit; the swap applied to the copies.
+  // A COMMIT release: the target and the bound of every write it took, from
+  // that write (the Targets table's access phase), also when the commit
+  // waited behind a transmit; the swap applied to the copies.
   task automatic handle_release(longint unsigned release_cycle);
     bit         [31:0] readback;
     ps2_seq_job        job;
@@ -576,28 +585,33 @@ class ps2_env;
     active = shadow;
     job    = seq.commit_released(release_cycle, active.timeout_us);
     foreach (job.request_cycles[i]) begin
-      longint unsigned from_cycle;
       longint unsigned limit;
       longint unsigned bound;
       longint unsigned taken;
-      from_cycle = (job.request_cycles[i] > job.start_cycle) ? job.request_cycles[i] :
-          job.start_cycle;
+      string           written;
+      // ACTIVE.TIMEOUT_US is the same at the write and at the job's start:
+      // only this job's swap changes it.
       limit = seq.commit_target(job.timeout_us);
       bound = seq.commit_bound(job.timeout_us);
-      taken = release_cycle - from_cycle;
-      commits_done++;
-      if (taken > commit_max_cycles) begin
-        commit_max_cycles = taken;
-        commit_max_limit  = limit;
+      taken = release_cycle - job.request_cycles[i];
+      if (job.queued) begin
+        written = $sformatf("COMMIT written in cycle %0d behind a transmit", job.request_cycles[i]);
+        commits_behind_tx++;
+        if (taken > commit_behind_tx_max_cycles) begin
+          commit_behind_tx_max_cycles = taken;
+          commit_behind_tx_max_limit  = limit;
+        end
+      end else begin
+        written = $sformatf("COMMIT written in cycle %0d", job.request_cycles[i]);
+        commits_done++;
+        if (taken > commit_max_cycles) begin
+          commit_max_cycles = taken;
+          commit_max_limit  = limit;
+        end
       end
-      ps2_tb_log::check(
-        taken <= limit, $sformatf(
-        "COMMIT written in cycle %0d: cycles to the release (target)", job.request_cycles[i]),
-        limit, taken);
-      ps2_tb_log::check(
-        taken <= bound, $sformatf(
-        "COMMIT written in cycle %0d: cycles to the release (bound)", job.request_cycles[i]), bound,
-        taken);
+      ps2_tb_log::check(taken <= limit, {written, ": cycles to the release (target)"}, limit,
+                        taken);
+      ps2_tb_log::check(taken <= bound, {written, ": cycles to the release (bound)"}, bound, taken);
     end
     releases_seen++;
     last_release_cycle = release_cycle;
@@ -685,6 +699,10 @@ class ps2_env;
     join_none
   endtask
 
+  static function real fraction_of(longint unsigned taken, longint unsigned limit);
+    return (limit == 0) ? 0.0 : real'(taken) / real'(limit);
+  endfunction
+
   // End of run: figures and the pass/fail line.
   function void finish(string test_name);
     int unsigned misses;
@@ -696,8 +714,11 @@ class ps2_env;
       reader.latency_max, reader.latency_max_limit, reader.latency_measured,
       reader.latency_violations, reader.first_nonempty_max);
     $display("FIGURE latency_max_over_limit=%0d", reader.latency_max_excess);
-    $display("FIGURE commit_max_cycles=%0d limit=%0d commits=%0d", commit_max_cycles,
-             commit_max_limit, commits_done);
+    $display("FIGURE commit_max_cycles=%0d limit=%0d commits=%0d fraction=%0.4f", commit_max_cycles,
+             commit_max_limit, commits_done, fraction_of(commit_max_cycles, commit_max_limit));
+    $display("FIGURE commit_behind_tx_max_cycles=%0d limit=%0d commits=%0d fraction=%0.4f",
+             commit_behind_tx_max_cycles, commit_behind_tx_max_limit, commits_behind_tx,
+             fraction_of(commit_behind_tx_max_cycles, commit_behind_tx_max_limit));
     $display(
       "FIGURE transmit count=%0d worst_cycles=%0d limit=%0d worst_fraction=%0.4f violations=%0d",
       tx_count, tx_max_cycles, tx_max_limit, tx_max_fraction, tx_violations);
@@ -728,8 +749,10 @@ class ps2_env;
     if (ps2_tb_log::errors == 0 && ps2_tb_log::checks > 0) begin
       $display("TEST PASSED: %s, %0d checks", test_name, ps2_tb_log::checks);
     end else begin
+      // No $fatal: the simulator's own error lines would join the bench's,
+      // which alone judge a known-failing run; the exit code comes from
+      // tb_ps2_host's verdict.
       $display("TEST FAILED: %0d errors (%0d checks)", ps2_tb_log::errors, ps2_tb_log::checks);
-      $fatal(1, "test failed");
     end
   endfunction
 endclass

@@ -1129,6 +1129,109 @@ class ps2_tests;
     env.check_status_quiet("after the post-stop offsets");
   endtask
 
+  // Re-arming after a STOP, a START and a TIMEOUT error (stall with the
+  // clock held low, then held high) at the protocol's fastest device timing
+  // ("The PS/2 Mouse/Keyboard Protocol", communication): two good bytes right
+  // behind each error, each start edge 60 us after the previous rising edge,
+  // then a pause. The reference model expects every byte the device clocked
+  // whole; the scoreboard judges order, loss and extras.
+  task automatic test_rearm_after_error();
+    localparam int unsigned TIMEOUT_US = 800;
+    localparam int unsigned STALL_US = 900;
+    localparam int unsigned PAUSE_US = 200;
+    localparam int unsigned STALL_AFTER_D3 = 5;
+    localparam int unsigned EVENTS = 12;
+    localparam longint unsigned START_GAP_CYCLES = 60 * TB_CLK_MHZ;
+    int unsigned seen_before;
+    int unsigned pushed_before;
+    int unsigned checked_before;
+    enable(.glitch_len(8'd50), .timeout_us(TIMEOUT_US));
+    env.device.fast_timing = 1'b1;
+    seen_before            = env.scoreboard.seen_events.size();
+    pushed_before          = env.model.events_pushed;
+    checked_before         = env.scoreboard.checked;
+    for (int fault = 0; fault < 4; fault++) begin
+      case (fault)
+        0: env.device.send_frame(8'h33, .stop_bit(1'b0));
+        1: env.device.send_lone_pulse();
+        default:
+        env.device.send_frame(8'h33, .stall_after(STALL_AFTER_D3), .stall_low(fault == 2),
+                              .stall_us(STALL_US));
+      endcase
+      env.device.send_frame(8'h1C);
+      env.device.send_frame(8'h32);
+      env.device.idle_us(PAUSE_US);
+    end
+    env.device.fast_timing = 1'b0;
+    env.settle();
+    $display("rearm: %0d events read, %0d expected by the model",
+             env.scoreboard.seen_events.size() - seen_before,
+             env.model.events_pushed - pushed_before);
+    foreach (env.scoreboard.seen_events[i]) begin
+      if (i >= seen_before) begin
+        $display("rearm: event %0d %s", i - seen_before, ps2_scoreboard::describe(
+                 env.scoreboard.seen_events[i]));
+      end
+    end
+    $display("FIGURE rearm_events read=%0d expected=%0d matched=%0d start_gap_min_cycles=%0d",
+             env.scoreboard.seen_events.size() - seen_before,
+             env.model.events_pushed - pushed_before, env.scoreboard.checked - checked_before,
+             env.device.start_gap_min_cycles);
+    // The device did what the test says: every byte clocked whole (no hold
+    // cut one), one START and two TIMEOUT faults, the shortest gap 60 us.
+    ps2_tb_log::check_eq("rearm: bytes the device resent", 0, env.device.aborts);
+    ps2_tb_log::check_eq("rearm: START faults reaching the host", 1, env.device.start_errors);
+    ps2_tb_log::check_eq("rearm: stalls reaching the host", 2, env.device.timeouts);
+    ps2_tb_log::check(
+      env.device.start_gap_min_cycles >= START_GAP_CYCLES &&
+                        env.device.start_gap_min_cycles <= START_GAP_CYCLES + 8,
+      "rearm: shortest clock rise to start edge (cycles)", START_GAP_CYCLES,
+      env.device.start_gap_min_cycles);
+    ps2_tb_log::check_eq("rearm: events the model expects", EVENTS,
+                         env.model.events_pushed - pushed_before);
+    ps2_tb_log::check_eq("rearm: events matched in order by the scoreboard", EVENTS,
+                         env.scoreboard.checked - checked_before);
+    ps2_tb_log::check_eq("rearm: events read", EVENTS,
+                         env.scoreboard.seen_events.size() - seen_before);
+    ps2_tb_log::check_eq("rearm: events the model dropped", 0, env.model.drops);
+    expect_irq_status("OVERFLOW after the re-arm cases", IRQ_OVERFLOW, 1'b0);
+    env.check_status_quiet("after the re-arm cases");
+  endtask
+
+  // A COMMIT written straight after a TX_DATA write waits behind the
+  // transfer; a keyboard that answers the request to send after 8 ms (the
+  // protocol allows 15 ms) keeps it waiting past TIMEOUT_US + INHIBIT_US from
+  // its write, the Targets table's measurement point. A known issue: the run
+  // fails on that check, and on nothing else.
+  task automatic test_commit_behind_tx();
+    localparam int unsigned RTS_DELAY_US = 8000;
+    localparam int unsigned NEW_GLITCH_LEN = 40;
+    bit          accepted;
+    int unsigned releases_before;
+    env.device.responder = new(PROFILE_KEYBOARD);
+    enable();
+    env.device.rts_delay_min_us = RTS_DELAY_US;
+    env.device.rts_delay_max_us = RTS_DELAY_US;
+    releases_before             = env.releases_seen;
+    env.transmit(8'hF4, 1'b0, 4'hF, accepted);
+    ps2_tb_log::check_eq("TX_DATA write of F4 accepted", 1, accepted);
+    env.write_config(ps2_env::config_word(
+                     ps2_env::make_config(1'b1, 2'd0, 1'b0, 1'b0, NEW_GLITCH_LEN, TB_TIMEOUT_US)));
+    env.commit(1'b0);
+    expect_status_busy("COMMIT behind a transmit", 1'b1, 1'b1);
+    env.wait_transmit();
+    env.settle_replies();
+    env.wait_release(releases_before);
+    ps2_tb_log::check_eq("ACTIVE.GLITCH_LEN after the commit behind the transmit", NEW_GLITCH_LEN,
+                         env.active.glitch_len);
+    ps2_tb_log::check_eq("commits measured behind a transmit", 1, env.commits_behind_tx);
+    env.device.rts_delay_min_us = 0;
+    env.device.rts_delay_max_us = 100;
+    env.device.key_event(KEY_A);
+    env.settle();
+    env.check_status_quiet("after the commit behind a transmit");
+  endtask
+
   // ------------------------------------------------------------ random, mixed
 
   // A keyboard command with its argument, if any, each byte after the
@@ -1420,31 +1523,33 @@ class ps2_tests;
     env.start_threads();
     $display("test %s started", test_name);
     case (test_name)
-      "reference":       test_reference();
-      "typematic":       test_typematic();
-      "prefix":          test_prefix();
-      "bad_input":       test_bad_input();
-      "fifo":            test_fifo();
-      "commit_idle":     test_commit_idle();
-      "commit_boundary": test_commit_boundary();
-      "commit_forced":   test_commit_forced();
-      "glitch_change":   test_glitch_change();
-      "reset_mid_byte":  test_reset_mid_byte();
-      "random_init":     test_random_init();
-      "random":          test_random(frames);
-      "kbd_bringup":     test_kbd_bringup();
-      "mouse_bringup":   test_mouse_bringup();
-      "tx_during_frame": test_tx_during_frame();
-      "tx_commit_order": test_tx_commit_order();
-      "tx_refused":      test_tx_refused();
-      "tx_errors":       test_tx_errors();
-      "tx_glitch":       test_tx_glitch();
-      "tx_reset":        test_tx_reset();
-      "post_stop":       test_post_stop();
-      "random_mix":      test_random_mix(frames);
-      "flow_slow":       test_flow(1'b1, frames);
-      "flow_off":        test_flow(1'b0, frames);
-      default:           ps2_tb_log::error({"unknown test ", test_name});
+      "reference":         test_reference();
+      "typematic":         test_typematic();
+      "prefix":            test_prefix();
+      "bad_input":         test_bad_input();
+      "fifo":              test_fifo();
+      "commit_idle":       test_commit_idle();
+      "commit_boundary":   test_commit_boundary();
+      "commit_forced":     test_commit_forced();
+      "glitch_change":     test_glitch_change();
+      "reset_mid_byte":    test_reset_mid_byte();
+      "random_init":       test_random_init();
+      "random":            test_random(frames);
+      "kbd_bringup":       test_kbd_bringup();
+      "mouse_bringup":     test_mouse_bringup();
+      "tx_during_frame":   test_tx_during_frame();
+      "tx_commit_order":   test_tx_commit_order();
+      "tx_refused":        test_tx_refused();
+      "tx_errors":         test_tx_errors();
+      "tx_glitch":         test_tx_glitch();
+      "tx_reset":          test_tx_reset();
+      "post_stop":         test_post_stop();
+      "rearm_after_error": test_rearm_after_error();
+      "commit_behind_tx":  test_commit_behind_tx();
+      "random_mix":        test_random_mix(frames);
+      "flow_slow":         test_flow(1'b1, frames);
+      "flow_off":          test_flow(1'b0, frames);
+      default:             ps2_tb_log::error({"unknown test ", test_name});
     endcase
     env.reader.pause();
     env.finish(test_name);

@@ -1,14 +1,16 @@
 // Top-level testbench of ps2_host: the block, the open-drain PS/2 lines
 // (wired-AND of the device model and the block's output enables), the line
 // trace for the sigrok-cli cross-check, the class-based test and the cycle
-// watchdog. The simulation loop (main.cpp) marks each rising edge of pclk and
-// reads the period and the cycle limit from the two outputs.
+// watchdog. The simulation loop (main.cpp) marks each rising edge of pclk,
+// reads the period and the cycle limit from two outputs and sets the exit
+// code from the third.
 module tb_ps2_host
   import ps2_tb_params_pkg::*;
 (
   input  logic            cycle_toggle,
   output longint unsigned cycle_ps,
-  output longint unsigned watchdog_cycles
+  output longint unsigned watchdog_cycles,
+  output bit              run_failed
 );
   import ps2_host_pkg::*;
   import ps2_tb_pkg::*;
@@ -84,10 +86,14 @@ module tb_ps2_host
     $fatal(1, "watchdog");
   end
 
+  // The verdict stays "failed" until the test has finished with checks made
+  // and no error.
   initial begin
     ps2_tests tests;
-    tests = new(apb_if, line_if);
+    run_failed = 1'b1;
+    tests      = new(apb_if, line_if);
     tests.run();
+    run_failed = ps2_tb_log::errors != 0 || ps2_tb_log::checks == 0;
     $finish;
   end
 endmodule
