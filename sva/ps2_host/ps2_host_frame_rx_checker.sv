@@ -1,7 +1,7 @@
 // Bound assertions for ps2_host_frame_rx: no byte strobe while held or
 // disabled, at most one strobe per armed start, the timeout against the stop
-// edge on the expiring tick, legal states, busy and boundary consistent with
-// the state, the post-stop guard, known outputs.
+// edge on the expiring tick, the re-arm cycle, legal states, busy and
+// boundary consistent with the state, the post-stop guard, known outputs.
 module ps2_host_frame_rx_checker
   import ps2_host_pkg::*;
 (
@@ -93,6 +93,37 @@ module ps2_host_frame_rx_checker
       end
     end
   end
+
+  // Re-arm: RX_WAIT_QUIET, released, is RX_IDLE in the next cycle exactly
+  // when the quiet count kept here is at or below LINE_QUIET_US -
+  // REARM_QUIET_US (REARM_QUIET_US ticks of high clock), and stays otherwise;
+  // a hold, then a disable, takes priority.
+  localparam int unsigned QUIET_REARM = LINE_QUIET_US - REARM_QUIET_US;
+
+  logic rearm_due;
+
+  assign rearm_due = quiet_left_q <= 8'(QUIET_REARM);
+
+  a_rearm_at_level :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    state_q == RX_WAIT_QUIET && rx_released && rearm_due |=> state_q == RX_IDLE)
+  else $error("RX_WAIT_QUIET not re-armed with the quiet count at or below the re-arm level");
+
+  a_rearm_not_above_level :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    state_q == RX_WAIT_QUIET && rx_released && !rearm_due |=> state_q == RX_WAIT_QUIET)
+  else $error("RX_WAIT_QUIET left for state %0d above the re-arm level", state_q);
+
+  a_wait_quiet_held :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    state_q == RX_WAIT_QUIET && (regs_rx_inhibit || tx_rx_inhibit) |=> state_q == RX_HELD)
+  else $error("RX_WAIT_QUIET with the hold high, next state %0d", state_q);
+
+  a_wait_quiet_disabled :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    state_q == RX_WAIT_QUIET && !regs_rx_inhibit && !tx_rx_inhibit && !regs_rx_enable |=>
+      state_q == RX_OFF)
+  else $error("RX_WAIT_QUIET disabled, next state %0d", state_q);
 
   // A falling clock edge taken in RX_IDLE (a start edge) since the last strobe:
   // every strobe ends the frame that such an edge began.

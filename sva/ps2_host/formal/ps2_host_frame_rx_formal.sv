@@ -1,6 +1,6 @@
 // Proof properties of ps2_host_frame_rx (SymbiYosys, k-induction): at most
-// one byte strobe per frame, none while held or disabled, and the boundary
-// and post-stop guard outputs as the specification defines them.
+// one byte strobe per frame, none while held or disabled, the re-arm cycle,
+// and the boundary and post-stop guard outputs as the specification defines.
 module ps2_host_frame_rx_formal
   import ps2_host_pkg::*;
 (
@@ -24,6 +24,7 @@ module ps2_host_frame_rx_formal
   localparam int unsigned EDGES_BEFORE_STOP = 10;
   localparam int unsigned FRAME_EDGES = 11;
   localparam int unsigned QUIET_AFTER_POST_STOP = LINE_QUIET_US - POST_STOP_US;
+  localparam int unsigned QUIET_REARM = LINE_QUIET_US - REARM_QUIET_US;
 
   // The proof starts in reset; afterwards reset may come at any cycle.
   logic formal_started_q = 1'b0;
@@ -96,19 +97,30 @@ module ps2_host_frame_rx_formal
   end
 
   // ------------------------------------------------------ registered history
+  // The previous cycle in RX_WAIT_QUIET: released, with the model's quiet
+  // count at or below the re-arm level, and held.
   logic past_run_q;
   logic strobe_prev_q;
   logic released_prev_q;
+  logic wait_quiet_prev_q;
+  logic rearm_due_prev_q;
+  logic hold_prev_q;
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      past_run_q      <= 1'b0;
-      strobe_prev_q   <= 1'b0;
-      released_prev_q <= 1'b0;
+      past_run_q        <= 1'b0;
+      strobe_prev_q     <= 1'b0;
+      released_prev_q   <= 1'b0;
+      wait_quiet_prev_q <= 1'b0;
+      rearm_due_prev_q  <= 1'b0;
+      hold_prev_q       <= 1'b0;
     end else begin
-      past_run_q      <= 1'b1;
-      strobe_prev_q   <= rx_parser_byte.valid;
-      released_prev_q <= released;
+      past_run_q        <= 1'b1;
+      strobe_prev_q     <= rx_parser_byte.valid;
+      released_prev_q   <= released;
+      wait_quiet_prev_q <= (state_q == RX_WAIT_QUIET);
+      rearm_due_prev_q  <= (int'(quiet_q) <= QUIET_REARM);
+      hold_prev_q       <= regs_rx_inhibit || tx_rx_inhibit;
     end
   end
 
@@ -149,6 +161,13 @@ module ps2_host_frame_rx_formal
     if (presetn && past_run_q) begin
       p_strobe_one_cycle : assert (!(rx_parser_byte.valid && strobe_prev_q));
       p_strobe_after_released : assert (!rx_parser_byte.valid || released_prev_q);
+      // Re-arm: RX_WAIT_QUIET released goes to RX_IDLE exactly at or below
+      // the re-arm level and stays above it; a hold, then a disable, first.
+      if (wait_quiet_prev_q) begin
+        p_rearm :
+        assert (state_q == (!released_prev_q ? (hold_prev_q ? RX_HELD : RX_OFF) :
+                            rearm_due_prev_q ? RX_IDLE : RX_WAIT_QUIET));
+      end
     end
   end
 

@@ -1,10 +1,13 @@
 // Cycle model of the frame receiver, written from the specification: the
 // state list, the transitions in priority order (the stop edge before the
 // timeout, the timeout before any other edge), the timeout, quiet and guard
-// timers, the registered byte strobe and the post-stop guard.
+// timers, the re-arm level, the registered byte strobe and the guard.
 class frame_rx_model;
   localparam int unsigned LAST_EDGE = 11;
   localparam int unsigned PARITY_EDGE = 10;
+  // RX_WAIT_QUIET arms at or below this quiet count: REARM_QUIET_US ticks of
+  // high clock; the boundary still needs the count at 0.
+  localparam int unsigned QUIET_REARM = LINE_QUIET_US - REARM_QUIET_US;
 
   rx_state_e         state_q;
   int unsigned       edge_q;
@@ -31,8 +34,8 @@ class frame_rx_model;
     reset();
   endfunction
 
-  // Reset leaves the receiver off and the line not quiet: arming after reset
-  // needs LINE_QUIET_US of high clock like any other arming on a quiet line.
+  // Reset leaves the receiver off and the quiet count loaded: arming after
+  // reset needs REARM_QUIET_US ticks of high clock, as after an error.
   function void reset();
     state_q       = RX_OFF;
     edge_q        = 0;
@@ -131,7 +134,7 @@ class frame_rx_model;
         RX_OFF:        next_state = RX_WAIT_QUIET;
         RX_HELD:       next_state = RX_WAIT_HIGH;
         RX_WAIT_HIGH:  if (line_status.clk_level) next_state = RX_IDLE;
-        RX_WAIT_QUIET: if (quiet_q == 0) next_state = RX_IDLE;
+        RX_WAIT_QUIET: if (quiet_q <= QUIET_REARM) next_state = RX_IDLE;
         RX_IDLE: begin
           if (line_status.clk_fall) begin
             if (!line_status.data_level) begin

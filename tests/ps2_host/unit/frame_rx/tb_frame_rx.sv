@@ -1,7 +1,7 @@
 // Unit test of ps2_host_frame_rx, driven with a line_status_t stream (a tick
 // every tick_cycles cycles, filtered levels and edge strobes) and checked every
 // cycle against frame_rx_model, plus directed expectations for each scenario,
-// including the exact end of the post-stop guard.
+// including the exact re-arm cycle and the exact end of the post-stop guard.
 module tb_frame_rx;
   import ps2_host_pkg::*;
 
@@ -13,6 +13,9 @@ module tb_frame_rx;
   localparam int unsigned TICK_CYCLES_DEFAULT = 5;
   localparam int unsigned SLOW_TIMEOUT_US = 1000;
   localparam int unsigned FAST_TIMEOUT_US = 30;
+  // A timeout long enough that a stall with the clock high has passed
+  // REARM_QUIET_US of high clock when it expires.
+  localparam int unsigned LONG_STALL_US = 80;
   localparam int unsigned FRAME_BITS = 11;
 
   typedef enum int {
@@ -626,7 +629,7 @@ module tb_frame_rx;
 
   // The clock stuck after edge edge_count (low: in that bit's low phase;
   // high: after its rise): TIMEOUT, no boundary while it stays low, then
-  // re-arming 70 us after it is released.
+  // re-arming REARM_QUIET_US after it is released.
   task automatic stuck_clock(int unsigned edge_count, bit stuck_level);
     int unsigned        mark;
     bit          [ 7:0] data;
@@ -661,59 +664,332 @@ module tb_frame_rx;
     expect_outcome(mark, OUT_GOOD, data, "frame after the stuck clock");
   endtask
 
-  // After a cause that re-arms on a quiet line, a start edge near the arming:
-  // the quiet count reaches 0 in the cycle after the 70th tick of high clock
-  // (cycle q), and the receiver is armed from q + 1. A fall in the 70th tick's
-  // cycle (offset 0) keeps the line from being quiet: the whole frame is
-  // ignored. A fall in cycle q (offset 1) is ignored, but the receiver arms
-  // anyway and takes the next fall (d0 = 1 here) as a start bit read as 1. A
-  // fall in cycle q + 1 (offset 2) is a start edge.
-  task automatic quiet_rearm(outcome_e cause, int unsigned offset);
-    outcome_e          expected;
-    int unsigned       mark;
-    longint            first_tick;
-    longint            last_tick;
-    bit          [7:0] data;
-    data         = 8'($urandom) | 8'h01;
-    expected     = (offset == 0) ? OUT_NONE : (offset == 1) ? OUT_START : OUT_GOOD;
-    next_timeout = 16'((cause == OUT_TIMEOUT) ? FAST_TIMEOUT_US : SLOW_TIMEOUT_US);
+  // ------------------------------------------------ re-arm after an error
+  // The quiet count is loaded while the clock is low (and by reset) and
+  // counts each tick of high clock from the rise, or from the first cycle out
+  // of reset (cycle count_from). The REARM_QUIET_US-th tick at or after that
+  // cycle leaves it at LINE_QUIET_US - REARM_QUIET_US, RX_WAIT_QUIET sees it
+  // in the next cycle and the state is RX_IDLE one cycle later; a clock that
+  // has been high that long when the state is entered (cycle entry) arms it
+  // in the next cycle. Returns the first armed cycle.
+  function automatic longint armed_cycle(longint count_from, longint entry);
+    longint rearm_tick;
+    rearm_tick = tick_at_or_after(count_from) + longint'(REARM_QUIET_US - 1) * tick_cycles;
+    return (rearm_tick + 2 > entry + 1) ? rearm_tick + 2 : entry + 1;
+  endfunction
+
+  // The first cycle of the boundary on the same high clock, outside RX_FRAME:
+  // the LINE_QUIET_US-th tick leaves the count at 0.
+  function automatic longint boundary_cycle(longint count_from);
+    return tick_at_or_after(count_from) + longint'(LINE_QUIET_US - 1) * tick_cycles + 1;
+  endfunction
+
+  function automatic string wait_quiet_cause(outcome_e cause, bit stall_high);
+    if (cause == OUT_NONE) return "reset";
+    if (cause != OUT_TIMEOUT) return cause.name();
+    return stall_high ? "OUT_TIMEOUT (clock held high)" : "OUT_TIMEOUT (clock held low)";
+  endfunction
+
+  // Takes the armed receiver into RX_WAIT_QUIET: a STOP or a START error at
+  // the reference timing, a TIMEOUT with the clock stalled after edge 4 (low
+  // until 3 us past the timeout, or high), or (OUT_NONE) a reset with the
+  // clock high. Returns the events seen before it (mark), the cycle from
+  // which the clock stays high and the first cycle in RX_WAIT_QUIET (the
+  // error strobe's). Returns with the clock high and data released; for a
+  // stall held high, a few cycles before the expiring tick.
+  task automatic enter_wait_quiet(outcome_e cause, int unsigned stall_us, bit stall_high,
+                                  bit [7:0] data, output int unsigned mark,
+                                  output longint count_from, output longint entry);
+    longint expiry;
+    next_parity  = PARITY_ODD;
+    next_timeout = 16'((cause == OUT_TIMEOUT) ? stall_us : SLOW_TIMEOUT_US);
     wait_armed();
     mark = observed.size();
     case (cause)
+      OUT_NONE: begin
+        apply_reset(3);
+        count_from = cycle_now;
+        entry      = cycle_now + 1;
+      end
       OUT_STOP:  send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b0));
       OUT_START: send_reference(frame_bits(1'b1, data, parity_for(PARITY_ODD, data), 1'b1));
       default: begin
         send_bits(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1), 4, us(1), us(1), us(1
                   ));
-        next_clk = 1'b0;
-        run_cycles(us(FAST_TIMEOUT_US + 3));
+        expiry = expiring_tick(frame_start_cycle, stall_us);
+        if (stall_high) begin
+          run_cycles(int'(expiry - 8 - cycle_now));
+        end else begin
+          next_clk = 1'b0;
+          run_cycles(us(stall_us + 3));
+          next_clk = 1'b1;
+          run_cycles(1);
+        end
       end
     endcase
-    expect_outcome(mark, cause, data, $sformatf("%s before the quiet re-arm", cause.name()));
-    next_timeout = 16'(SLOW_TIMEOUT_US);
-    next_clk     = 1'b1;
-    next_data    = 1'b1;
-    run_cycles(2);
-    // The 70th tick of high clock counted from the last rising edge.
-    first_tick = (last_rise_cycle + tick_cycles - 1) / tick_cycles * tick_cycles;
-    last_tick  = first_tick + (LINE_QUIET_US - 1) * tick_cycles;
-    run_cycles(int'(last_tick - cycle_now) - 5);
-    next_data = 1'b0;
-    run_cycles(4 + offset);
-    if (!pass(cycle_now == last_tick + offset - 1 && line_status.clk_level)) begin
-      $display("%t ERROR: quiet re-arm set-up at cycle %0d, 70th tick %0d", $realtime, cycle_now,
-               last_tick);
+    if (cause != OUT_NONE) begin
+      count_from = last_rise_cycle;
+      entry      = (cause == OUT_TIMEOUT) ? expiry + 1 :
+        (observed.size() > mark) ? observed[mark].cycle : cycle_now;
     end
-    next_clk = 1'b0;
-    mark     = observed.size();
+  endtask
+
+  // Checks the events observed since mark: exactly the kinds given, in order,
+  // each with its data (0 for START and TIMEOUT).
+  task automatic expect_events(int unsigned mark, outcome_e kinds[$], bit [7:0] codes[$],
+                               string what);
+    directed_count++;
+    if (!pass(observed.size() == mark + kinds.size())) begin
+      $display("%t ERROR: %s: expected %0d events, seen %0d", $realtime, what, kinds.size(),
+               observed.size() - mark);
+    end else begin
+      foreach (kinds[index]) begin
+        observed_t       seen;
+        outcome_e        seen_kind;
+        bit        [7:0] expected_data;
+        seen = observed[mark+index];
+        seen_kind = outcome_of(seen.error, seen.cause);
+        expected_data = (kinds[index] == OUT_START || kinds[index] == OUT_TIMEOUT) ? 8'h00 :
+          codes[index];
+        if (!pass(seen_kind == kinds[index] && seen.data == expected_data)) begin
+          $display("%t ERROR: %s: event %0d %s data %02h, expected %s data %02h", $realtime, what,
+                   index, seen_kind.name(), seen.data, kinds[index].name(), expected_data);
+        end
+      end
+    end
+  endtask
+
+  // A start edge offset cycles from the first armed cycle a after a way into
+  // RX_WAIT_QUIET. A fall before a - 1 finds the count above the re-arm level
+  // and reloads it: the whole frame is ignored (its high phases are 40 us). A
+  // fall in a - 1 is ignored too, but the receiver arms in a and takes the
+  // next fall (d0 = 1) for a start bit read as 1. From a on the fall is a
+  // start edge and the frame is received.
+  task automatic rearm_point(outcome_e cause, int unsigned stall_us, bit stall_high, int offset);
+    outcome_e          expected;
+    int unsigned       mark;
+    longint            count_from;
+    longint            entry;
+    longint            armed;
+    longint            boundary;
+    longint            fall;
+    bit          [7:0] data;
+    string             what;
+    outcome_e          kinds      [$];
+    bit          [7:0] codes      [$];
+    data = 8'($urandom) | 8'h01;
+    expected = (offset < -1) ? OUT_NONE : (offset == -1) ? OUT_START : OUT_GOOD;
+    what = {
+      $sformatf("start edge %0d cycles from the re-arm after ", offset),
+      wait_quiet_cause(cause, stall_high)
+    };
+    enter_wait_quiet(cause, stall_us, stall_high, data, mark, count_from, entry);
+    armed        = armed_cycle(count_from, entry);
+    boundary     = boundary_cycle(count_from);
+    fall         = armed + offset;
+    next_timeout = 16'(SLOW_TIMEOUT_US);
+    // A stall held high past REARM_QUIET_US is meant to arm in the cycle after
+    // the TIMEOUT strobe.
+    if (!pass(
+        fall > cycle_now + 3 && (stall_us <= REARM_QUIET_US || !stall_high || armed == entry + 1)
+      )) begin
+      $display("%t ERROR: %s: set-up, fall at %0d, armed %0d, entry %0d, now %0d", $realtime, what,
+               fall, armed, entry, cycle_now);
+    end else begin
+      if (offset >= 1) begin
+        // The re-arm itself, cycle by cycle; the boundary only once the count
+        // is at 0 (a stall held high that long has it at the strobe already).
+        run_cycles(int'(armed - 1 - cycle_now));
+        if (!pass(
+            u_dut.state_q === RX_WAIT_QUIET && rx_regs_boundary === (cycle_now >= boundary)
+          )) begin
+          $display("%t ERROR: %s: cycle %0d before the re-arm, state %s boundary %0d", $realtime,
+                   what, cycle_now, u_dut.state_q.name(), rx_regs_boundary);
+        end
+        run_cycles(1);
+        if (!pass(u_dut.state_q === RX_IDLE && rx_regs_boundary === (cycle_now >= boundary))) begin
+          $display("%t ERROR: %s: cycle %0d of the re-arm, state %s boundary %0d", $realtime, what,
+                   cycle_now, u_dut.state_q.name(), rx_regs_boundary);
+        end
+      end
+      run_cycles(int'(fall - 3 - cycle_now));
+      next_data = 1'b0;
+      run_cycles(2);
+      next_clk = 1'b0;
+      run_cycles(1);
+    end
     run_cycles(us(40));
     next_clk = 1'b1;
     run_cycles(us(20));
     send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1) >> 1, 10);
     idle_us(100);
-    expect_outcome(mark, expected, data, $sformatf(
-                   "start edge %0d cycles after the 70th quiet tick after %s", offset, cause.name()
-                   ));
+    kinds = {};
+    codes = {};
+    if (cause != OUT_NONE) begin
+      kinds.push_back(cause);
+      codes.push_back(data);
+    end
+    if (expected != OUT_NONE) begin
+      kinds.push_back(expected);
+      codes.push_back(data);
+    end
+    expect_events(mark, kinds, codes, what);
+  endtask
+
+  // After a way into RX_WAIT_QUIET, the clock high for good: armed from cycle
+  // a, the boundary (quiet count 0) still only from the LINE_QUIET_US-th
+  // tick on, 69 to 70 us after the rise.
+  task automatic boundary_after_rearm(outcome_e cause, int unsigned stall_us, bit stall_high);
+    int unsigned       mark;
+    longint            count_from;
+    longint            entry;
+    longint            armed;
+    longint            boundary;
+    string             what;
+    bit          [7:0] data;
+    data = 8'($urandom);
+    what = $sformatf("boundary after the re-arm after %s", wait_quiet_cause(cause, stall_high));
+    enter_wait_quiet(cause, stall_us, stall_high, data, mark, count_from, entry);
+    armed    = armed_cycle(count_from, entry);
+    boundary = boundary_cycle(count_from);
+    directed_count++;
+    if (!pass(armed > cycle_now + 1 && boundary > armed)) begin
+      $display("%t ERROR: %s: set-up, armed %0d, boundary %0d, now %0d", $realtime, what, armed,
+               boundary, cycle_now);
+    end else begin
+      run_cycles(int'(armed - cycle_now));
+      if (!pass(u_dut.state_q === RX_IDLE && rx_regs_boundary === 1'b0)) begin
+        $display("%t ERROR: %s: armed cycle %0d, state %s boundary %0d", $realtime, what,
+                 cycle_now, u_dut.state_q.name(), rx_regs_boundary);
+      end
+      run_cycles(int'(boundary - 1 - cycle_now));
+      if (!pass(rx_regs_boundary === 1'b0)) begin
+        $display("%t ERROR: %s: boundary high in cycle %0d, one before the LINE_QUIET_US-th tick",
+                 $realtime, what, cycle_now);
+      end
+      run_cycles(1);
+      if (!pass(rx_regs_boundary === 1'b1 && u_dut.state_q === RX_IDLE)) begin
+        $display("%t ERROR: %s: boundary %0d state %s in cycle %0d, expected 1 RX_IDLE", $realtime,
+                 what, rx_regs_boundary, u_dut.state_q.name(), cycle_now);
+      end
+    end
+    idle_us(10);
+    if (cause == OUT_NONE) expect_outcome(mark, OUT_NONE, data, what);
+    else expect_events(mark, {cause}, {data}, what);
+  endtask
+
+  // A disable, then a hold, while RX_WAIT_QUIET waits after a STOP error;
+  // both take priority over the re-arm. The disable gives RX_OFF in the next
+  // cycle, the re-enable RX_WAIT_QUIET again, which arms in the same cycle
+  // as without the disable (the quiet count kept running). The hold gives
+  // RX_HELD, and its release arms on the high clock through RX_WAIT_HIGH.
+  task automatic wait_quiet_priority();
+    int unsigned       mark;
+    longint            count_from;
+    longint            entry;
+    longint            armed;
+    bit          [7:0] data;
+    data = 8'($urandom);
+    enter_wait_quiet(OUT_STOP, 0, 1'b0, data, mark, count_from, entry);
+    armed = armed_cycle(count_from, entry);
+    directed_count++;
+    next_enable = 1'b0;
+    run_cycles(2);
+    if (!pass(u_dut.state_q === RX_OFF)) begin
+      $display("%t ERROR: disable in RX_WAIT_QUIET: state %s, expected RX_OFF", $realtime,
+               u_dut.state_q.name());
+    end
+    run_cycles(us(5));
+    next_enable = 1'b1;
+    run_cycles(2);
+    if (!pass(u_dut.state_q === RX_WAIT_QUIET && armed > cycle_now + 1)) begin
+      $display("%t ERROR: re-enable in RX_WAIT_QUIET: state %s in cycle %0d, armed %0d", $realtime,
+               u_dut.state_q.name(), cycle_now, armed);
+    end else begin
+      run_cycles(int'(armed - 1 - cycle_now));
+      if (!pass(u_dut.state_q === RX_WAIT_QUIET)) begin
+        $display("%t ERROR: re-enable in RX_WAIT_QUIET: armed early, cycle %0d", $realtime,
+                 cycle_now);
+      end
+      run_cycles(1);
+      if (!pass(u_dut.state_q === RX_IDLE)) begin
+        $display("%t ERROR: re-enable in RX_WAIT_QUIET: not armed in cycle %0d", $realtime,
+                 cycle_now);
+      end
+    end
+    idle_us(10);
+    expect_events(mark, {OUT_STOP}, {data}, "disable in RX_WAIT_QUIET");
+    enter_wait_quiet(OUT_STOP, 0, 1'b0, data, mark, count_from, entry);
+    next_hold_tx = 1'b1;
+    run_cycles(2);
+    if (!pass(u_dut.state_q === RX_HELD)) begin
+      $display("%t ERROR: hold in RX_WAIT_QUIET: state %s, expected RX_HELD", $realtime,
+               u_dut.state_q.name());
+    end
+    next_hold_tx = 1'b0;
+    run_cycles(3);
+    if (!pass(u_dut.state_q === RX_IDLE)) begin
+      $display("%t ERROR: hold released in RX_WAIT_QUIET: state %s, expected RX_IDLE", $realtime,
+               u_dut.state_q.name());
+    end
+    send_reference(frame_bits(1'b0, data, parity_for(PARITY_ODD, data), 1'b1));
+    idle_us(10);
+    expect_events(mark, {OUT_STOP, OUT_GOOD}, {data, data}, "hold in RX_WAIT_QUIET");
+  endtask
+
+  // The device of the re-arm case, clocking at 16.7 kHz: clock low 30 us and
+  // high 30 us, data changed 15 us after each rise, the start bit driven 5 us
+  // before its fall. Sends the first bit_count bits; returns in the cycle of
+  // the last rise.
+  task automatic send_device(bit [10:0] bits, int unsigned bit_count);
+    for (int index = 0; index < bit_count; index++) begin
+      if (index != 0) run_cycles(us(15) - 1);
+      next_data = bits[index];
+      run_cycles((index == 0) ? us(5) : us(15));
+      next_clk = 1'b0;
+      run_cycles(us(30));
+      next_clk = 1'b1;
+      run_cycles(1);
+    end
+  endtask
+
+  // An error from that device (STOP on byte 33; START, one clock pulse with
+  // data high; TIMEOUT, byte 33 stalled after d3 with the clock low or high
+  // for 900 us at T = 800 us), then 1C and 32, each start edge gap_us after
+  // the previous rise: the error and both bytes arrive. A device may start
+  // 55 us after a stop rise, so the receiver must be armed by then.
+  task automatic device_burst(outcome_e cause, bit stall_high, int unsigned gap_us);
+    int unsigned        mark;
+    bit          [ 7:0] codes[2] = '{8'h1C, 8'h32};
+    bit          [10:0] bits;
+    string              what;
+    what         = $sformatf("1C 32 %0d us after %s", gap_us, wait_quiet_cause(cause, stall_high));
+    next_parity  = PARITY_ODD;
+    next_timeout = 16'(800);
+    wait_armed();
+    mark = observed.size();
+    bits = frame_bits(1'b0, 8'h33, parity_for(PARITY_ODD, 8'h33), 1'b1);
+    case (cause)
+      OUT_STOP:  send_device({1'b0, bits[9:0]}, FRAME_BITS);
+      OUT_START: send_device(frame_bits(1'b1, 8'h00, 1'b1, 1'b1), 1);
+      default: begin
+        send_device(bits, 5);
+        if (!stall_high) begin
+          run_cycles(us(30) - 1);
+          next_clk = 1'b0;
+        end
+        run_cycles(us(900));
+        next_clk = 1'b1;
+        run_cycles(1);
+      end
+    endcase
+    foreach (codes[code_index]) begin
+      run_cycles(us(gap_us - 5) - 1);
+      bits = frame_bits(1'b0, codes[code_index], parity_for(PARITY_ODD, codes[code_index]), 1'b1);
+      send_device(bits, FRAME_BITS);
+    end
+    run_cycles(us(200));
+    expect_events(mark, {cause, OUT_GOOD, OUT_GOOD}, {8'h33, codes[0], codes[1]}, what);
   endtask
 
   // After a good byte or a parity error the receiver stays armed; after a hold
@@ -1267,7 +1543,7 @@ module tb_frame_rx;
       send_reference(frame_bits(1'b1, 8'h1C, parity_for(PARITY_ODD, 8'h1C), 1'b0));
       idle_us(100);
       expect_outcome(mark, OUT_NONE, 8'h00, "frames while disabled");
-      // Enabled (no hold): OFF, WAIT_QUIET, then armed on a quiet line.
+      // Enabled (no hold): OFF, WAIT_QUIET, then armed on the high clock.
       next_enable = 1'b1;
       idle_us(LINE_QUIET_US + 5);
     end
@@ -1292,11 +1568,32 @@ module tb_frame_rx;
     stuck_clock(6, 1'b1);
 
     $display("%t re-arming", $realtime);
-    for (int offset = 0; offset <= 2; offset++) begin
-      quiet_rearm(OUT_STOP, offset);
-      quiet_rearm(OUT_START, offset);
-      quiet_rearm(OUT_TIMEOUT, offset);
+    // Each way into RX_WAIT_QUIET, the start edge swept cycle by cycle from
+    // the tick before the re-arm tick to one cycle after the first armed
+    // cycle; a stall held high past REARM_QUIET_US arms at once.
+    for (int offset = -int'(tick_cycles) - 2; offset <= 1; offset++) begin
+      rearm_point(OUT_NONE, 0, 1'b0, offset);
+      rearm_point(OUT_STOP, 0, 1'b0, offset);
+      rearm_point(OUT_START, 0, 1'b0, offset);
+      rearm_point(OUT_TIMEOUT, FAST_TIMEOUT_US, 1'b0, offset);
+      rearm_point(OUT_TIMEOUT, FAST_TIMEOUT_US, 1'b1, offset);
     end
+    for (int offset = -1; offset <= 1; offset++) begin
+      rearm_point(OUT_TIMEOUT, LONG_STALL_US, 1'b1, offset);
+    end
+    boundary_after_rearm(OUT_NONE, 0, 1'b0);
+    boundary_after_rearm(OUT_STOP, 0, 1'b0);
+    boundary_after_rearm(OUT_START, 0, 1'b0);
+    boundary_after_rearm(OUT_TIMEOUT, FAST_TIMEOUT_US, 1'b0);
+    boundary_after_rearm(OUT_TIMEOUT, FAST_TIMEOUT_US, 1'b1);
+    // Back-to-back frames from a legal device right behind each error.
+    for (int gap_us = 55; gap_us <= 60; gap_us++) begin
+      device_burst(OUT_STOP, 1'b0, gap_us);
+      device_burst(OUT_START, 1'b0, gap_us);
+      device_burst(OUT_TIMEOUT, 1'b0, gap_us);
+    end
+    device_burst(OUT_TIMEOUT, 1'b1, 60);
+    wait_quiet_priority();
     immediate_rearm();
 
     $display("%t post-stop guard", $realtime);
