@@ -1,6 +1,8 @@
 // Bound assertions for uart_fifo: level bounds and consistency of level,
 // full and valid; level steps by the strobes; flush empties; the overflow
-// strobe exactly for a push at full without a pop; head held without a pop.
+// strobe exactly for a push at full without a pop; head held without a pop;
+// and the counterparts of its formal proof: RAM pointers in range and
+// consistent with the level, every entry leaving in order and unchanged.
 module uart_fifo_checker #(
   parameter  int unsigned WIDTH   = 8,
   parameter  int unsigned DEPTH   = 16,
@@ -11,6 +13,7 @@ module uart_fifo_checker #(
   input logic               writer_fifo_push,
   input logic               reader_fifo_pop,
   input logic               regs_fifo_flush,
+  input logic [  WIDTH-1:0] writer_fifo_data,
   input logic [  WIDTH-1:0] fifo_reader_head,
   input logic               fifo_reader_valid,
   input logic               fifo_regs_full,
@@ -63,6 +66,65 @@ module uart_fifo_checker #(
     fifo_reader_head
   ))
   else $error("FIFO head changed without a pop or flush");
+
+  // ----------------------------------------------- counterparts of the proof
+  // The RAM pointers against the level (internal state, read by upward
+  // name), and every entry against a queue model.
+  localparam int unsigned RAM_DEPTH = DEPTH - 1;
+
+  logic [WIDTH-1:0] model_q          [$];
+  logic [WIDTH-1:0] model_head;
+  int               ram_count;
+  int               pointer_distance;
+  logic             ram_in_order;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      model_q.delete();
+    end else if (regs_fifo_flush) begin
+      model_q.delete();
+    end else begin
+      if (pop_done) void'(model_q.pop_front());
+      if (push_done) model_q.push_back(writer_fifo_data);
+    end
+  end
+
+  always_comb begin
+    model_head       = (model_q.size() != 0) ? model_q[0] : '0;
+    ram_count        = (fifo_regs_level == 0) ? 0 : int'(fifo_regs_level) - 1;
+    pointer_distance = int'(uart_fifo.ram_wr_ptr_q) - int'(uart_fifo.ram_rd_ptr_q);
+    if (pointer_distance < 0) pointer_distance += RAM_DEPTH;
+    ram_in_order = 1'b1;
+    for (int entry = 1; entry < model_q.size(); entry++) begin
+      if (uart_fifo.u_ram.mem_q[(int'(uart_fifo.ram_rd_ptr_q) + entry - 1) % RAM_DEPTH] !=
+          model_q[entry]) begin
+        ram_in_order = 1'b0;
+      end
+    end
+  end
+
+  a_pointers_in_range :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    int'(uart_fifo.ram_wr_ptr_q) < RAM_DEPTH && int'(uart_fifo.ram_rd_ptr_q) < RAM_DEPTH)
+  else $error("FIFO RAM pointer out of range");
+
+  a_pointers_level :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    pointer_distance == ((ram_count == RAM_DEPTH) ? 0 : ram_count))
+  else $error("FIFO RAM pointers %0d apart with level %0d", pointer_distance, fifo_regs_level);
+
+  a_model_level :
+  assert property (@(posedge pclk) disable iff (!presetn) model_q.size() == int'(fifo_regs_level))
+  else $error("FIFO level %0d, the queue model holds %0d", fifo_regs_level, model_q.size());
+
+  a_head_is_oldest :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    fifo_reader_valid |-> fifo_reader_head == model_head)
+  else $error("FIFO head %h, oldest entry %h", fifo_reader_head, model_head);
+
+  a_ram_unread_kept :
+  assert property (@(posedge pclk) disable iff (!presetn) ram_in_order)
+  else $error("FIFO RAM entry behind the head overwritten or out of order");
 
 endmodule
 

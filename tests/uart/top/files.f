@@ -16,5 +16,7 @@ sva/uart/uart_checker.sv
 sva/uart/uart_fifo_checker.sv
 sva/uart/uart_regs_checker.sv
 sva/uart/uart_rx_checker.sv
+sva/uart/uart_tx_checker.sv
+sva/uart/uart_baud_detect_checker.sv
 tests/uart/top/uart_tb_pkg.sv
 tests/uart/top/tb_uart.sv

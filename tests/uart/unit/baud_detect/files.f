@@ -4,4 +4,5 @@
 -CFLAGS -O1
 rtl/uart/uart_pkg.sv
 rtl/uart/uart_baud_detect.sv
+sva/uart/uart_baud_detect_checker.sv
 tests/uart/unit/baud_detect/tb_baud_detect.sv

@@ -5,4 +5,5 @@
 rtl/uart/uart_pkg.sv
 rtl/uart/uart_baud_gen.sv
 rtl/uart/uart_tx.sv
+sva/uart/uart_tx_checker.sv
 tests/uart/unit/tx/tb_tx.sv
