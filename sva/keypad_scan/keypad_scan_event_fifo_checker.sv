@@ -94,6 +94,46 @@ module keypad_scan_event_fifo_checker
   ))
   else $error("FIFO status unknown after reset");
 
+  // ----------------------------------------------- counterparts of the proof
+  // Properties of the formal proof (the specification's Formal proofs) that
+  // the assertions above do not state: the RAM pointers in range and apart
+  // by the events behind the head, and the RAM holding those events in order
+  // (internal state, read by upward name).
+  localparam int unsigned RAM_DEPTH = FIFO_DEPTH - 1;
+
+  int unsigned ram_rd_ptr;
+  int unsigned ram_wr_ptr;
+  int unsigned ram_count;
+  int unsigned pointer_distance;
+  logic        ram_in_order;
+
+  assign ram_rd_ptr = int'(keypad_scan_event_fifo.ram_rd_ptr_q);
+  assign ram_wr_ptr = int'(keypad_scan_event_fifo.ram_wr_ptr_q);
+  assign ram_count = (fifo_regs_level == '0) ? 0 : int'(fifo_regs_level) - 1;
+  assign pointer_distance = (ram_wr_ptr >= ram_rd_ptr) ? ram_wr_ptr - ram_rd_ptr :
+      ram_wr_ptr + RAM_DEPTH - ram_rd_ptr;
+
+  always_comb begin
+    ram_in_order = 1'b1;
+    for (int unsigned entry = 1; entry < FIFO_DEPTH; entry++) begin
+      if (entry < int'(fifo_regs_level) && entry < words_q.size()) begin
+        if (keypad_scan_event_fifo.u_ram.mem_q[(ram_rd_ptr+entry-1)%RAM_DEPTH] != words_q[entry]) begin
+          ram_in_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_ram_pointers :
+  assert property (@(posedge pclk) disable iff (!presetn)
+    ram_rd_ptr < RAM_DEPTH && ram_wr_ptr < RAM_DEPTH &&
+      pointer_distance == ((ram_count == RAM_DEPTH) ? 0 : ram_count))
+  else $error("RAM pointers %0d, %0d at level %0d", ram_rd_ptr, ram_wr_ptr, fifo_regs_level);
+
+  a_ram_in_order :
+  assert property (@(posedge pclk) disable iff (!presetn) ram_in_order)
+  else $error("an event behind the FIFO head is not the stored one");
+
 endmodule
 
 bind keypad_scan_event_fifo keypad_scan_event_fifo_checker #(

@@ -11,6 +11,7 @@ sva/keypad_scan/keypad_scan_scan_seq_checker.sv
 sva/keypad_scan/keypad_scan_ghost_guard_checker.sv
 sva/keypad_scan/keypad_scan_debounce_checker.sv
 sva/keypad_scan/keypad_scan_event_fifo_checker.sv
+sva/keypad_scan/keypad_scan_apb_regs_checker.sv
 sva/keypad_scan/keypad_scan_checker.sv
 tests/keypad_scan/top/kp_tb_pkg.sv
 tests/keypad_scan/top/kp_matrix_model.sv

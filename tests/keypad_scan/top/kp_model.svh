@@ -665,6 +665,9 @@ class kpm_regs;
         end
         default: value = '0;
       endcase
+    // irq_o from IRQ_STATUS and IRQ_ENABLE as they are in this cycle, before
+    // this cycle's writes.
+    irq = |({level_ge, sticky} & irq_enable);
     // Writes and W1C at the end of the access phase.
     if (access && pwrite && mapped(offset)) begin
       case (offset)
@@ -695,7 +698,6 @@ class kpm_regs;
       endcase
     end
     if ((sticky_set & sticky_clear) != 0) set_clear_races++;
-    irq            = |({level_ge, sticky} & irq_enable);
     sticky         = sticky_set | (sticky & ~sticky_clear);
     ghost_prev     = ghost.ghost;
     pready         = setup;

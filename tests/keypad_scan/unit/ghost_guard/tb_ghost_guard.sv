@@ -1,9 +1,8 @@
-// Unit test of keypad_scan_ghost_guard at 4 x 4, 8 x 8 and 8 x 1 (no
-// rectangle possible): every rectangle of each matrix with every choice of
-// three corners added one by one in every order, and all four corners;
-// GHOST_EN switched; then random samples. The guarded sample and GHOST are
-// compared every cycle with the ghost guard model of the specification, and
-// the corners of each completed rectangle are checked directly.
+// Unit test of keypad_scan_ghost_guard at 4 x 4, 8 x 8 and 8 x 1 (no rectangle
+// possible): every rectangle with every three corners in every order and all
+// four, GHOST_EN switched, the specification's five examples, random samples.
+// Guarded samples and GHOST are compared every cycle with the ghost guard model;
+// rectangle corners and each example's guarded keys are also checked directly.
 module tb_ghost_guard;
   import keypad_scan_pkg::*;
 
@@ -214,6 +213,52 @@ module tb_ghost_guard;
     end
   endtask
 
+  // The specification's five examples of the ghost guard: R loaded column by
+  // column, then every column sampled again with the same rows; the guard of
+  // each sample must be exactly the keys the example lists as guarded in it.
+  task automatic spec_examples(int dut);
+    logic [7:0] example_rows[5][4] = '{
+      '{8'h03, 8'h03, 8'h00, 8'h04},
+      '{8'h03, 8'h01, 8'h00, 8'h00},
+      '{8'h01, 8'h02, 8'h01, 8'h00},
+      '{8'h03, 8'h03, 8'h03, 8'h00},
+      '{8'h03, 8'h00, 8'h0C, 8'h00}
+    };
+    logic [7:0] example_guarded[5][4] = '{
+      '{8'h03, 8'h03, 8'h00, 8'h00},
+      '{8'h03, 8'h03, 8'h00, 8'h00},
+      '{8'h00, 8'h00, 8'h00, 8'h00},
+      '{8'h03, 8'h03, 8'h03, 8'h00},
+      '{8'h00, 8'h00, 8'h00, 8'h00}
+    };
+    ghost_en[dut] = 1'b1;
+    for (int example = 0; example < 5; example++) begin
+      clear_matrix(dut);
+      for (int col = 0; col < 4; col++) send(dut, col, example_rows[example][col]);
+      for (int col = 0; col < 4; col++) begin
+        sample_in[dut] = '{valid: 1'b1, col: COL_W'(col), rows: example_rows[example][col]};
+        wait_cycles(1);
+        sample_in[dut] = '0;
+        wait_cycles(1);
+        checks++;
+        if (guarded[dut].valid !== 1'b1 || guarded[dut].guard !== example_guarded[example][col])
+        begin
+          error($sformatf(
+                "%0dx%0d: example %0d, column %0d: guard 0x%02h, expected 0x%02h",
+                DUT_ROWS[dut],
+                DUT_COLS[dut],
+                example + 1,
+                col,
+                guarded[dut].guard,
+                example_guarded[example][col]
+                ));
+        end
+        wait_cycles(2);
+      end
+    end
+    clear_matrix(dut);
+  endtask
+
   task automatic random_samples(int dut, int unsigned count);
     for (int i = 0; i < count; i++) begin
       logic [7:0] rows;
@@ -251,11 +296,13 @@ module tb_ghost_guard;
     wait_cycles(2);
     fork
       begin
+        spec_examples(0);
         every_rectangle(0);
         reset_in_operation(0);
         random_samples(0, RANDOM_SAMPLES);
       end
       begin
+        spec_examples(1);
         every_rectangle(1);
         random_samples(1, RANDOM_SAMPLES);
       end
