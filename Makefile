@@ -66,42 +66,58 @@ endef
 $(foreach d,$(TEST_DIRS),$(shell mkdir -p $(BUILD)/$(d)))
 $(foreach d,$(TEST_DIRS),$(eval $(call TEST_DIR_RULE,$(d))))
 
-# One result file per run: PASS only with exit code 0 and a TEST PASSED line.
+# One result file per run: PASS only with exit code 0, a TEST PASSED line and
+# no error line. A run listed in tests/<block>/known_failing.txt (test dir,
+# run, expected text, reason; tab-separated) is KNOWN-FAIL only if it failed
+# and every error line holds the expected text; passing, or failing another
+# way, is FAIL.
+ERROR_LINE   := ^ERROR|%Error|%Fatal
 define RUN_RULE
 $(BUILD)/$(word 1,$(subst @, ,$(1)))/$(word 2,$(subst @, ,$(1))).result: $(BUILD)/$(word 1,$(subst @, ,$(1)))/obj/sim
-	@d=$(word 1,$(subst @, ,$(1))); r=$(word 2,$(subst @, ,$(1))); \
+	@d=$(word 1,$(subst @, ,$(1))); r=$(word 2,$(subst @, ,$(1))); kf=tests/$(call test_block,$(word 1,$(subst @, ,$(1))))/known_failing.txt; \
 	args=$$$$(awk -v r=$$$$r '$$$$1==r {$$$$1=""; print}' $$$$d/runs.txt); \
+	listed=$$$$(awk -F'\t' -v d=$$$$d -v r=$$$$r '$$$$1==d && $$$$2==r {print "@" $$$$3 "\t" $$$$4}' $$$$kf 2>/dev/null); \
+	expect=$$$${listed%%$$$$'\t'*}; expect=$$$${expect#@}; reason=$$$${listed#*$$$$'\t'}; \
 	log=$(BUILD)/$$$$d/$$$$r.log; \
 	if [ -e $(BUILD)/$$$$d.build_failed ] || [ ! -x $(BUILD)/$$$$d/obj/sim ]; then \
 	  echo "FAIL $$$$d $$$$r (build failed)" > $$@; \
 	else \
 	  timeout $(TEST_TIMEOUT) $(BUILD)/$$$$d/obj/sim $(SIM_PLUSARGS) $$$$args > $$$$log 2>&1; rc=$$$$?; \
-	  if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $$$$log && ! grep -q 'TEST FAILED\|%Error\|%Fatal' $$$$log; then \
-	    echo "PASS $$$$d $$$$r" > $$@; else echo "FAIL $$$$d $$$$r (exit $$$$rc)" > $$@; tail -15 $$$$log; fi; \
+	  errors=$$$$(grep -E '$(ERROR_LINE)' $$$$log); \
+	  if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $$$$log && ! grep -q 'TEST FAILED' $$$$log && [ -z "$$$$errors" ]; then \
+	    if [ -n "$$$$listed" ]; then echo "FAIL $$$$d $$$$r (listed as known failing, but passed)" > $$@; \
+	    else echo "PASS $$$$d $$$$r" > $$@; fi; \
+	  elif [ -n "$$$$listed" ] && [ -n "$$$$expect" ] && [ -n "$$$$errors" ] && ! grep -qvF -- "$$$$expect" <<< "$$$$errors"; then \
+	    echo "KNOWN-FAIL $$$$d $$$$r ($$$$reason)" > $$@; \
+	  else \
+	    echo "FAIL $$$$d $$$$r (exit $$$$rc$$$${listed:+, not the known failure: $$$$expect})" > $$@; tail -15 $$$$log; \
+	  fi; \
 	fi; cat $$@
 endef
 $(foreach r,$(RUN_LINES),$(eval $(call RUN_RULE,$(r))))
 RESULTS := $(foreach r,$(RUN_LINES),$(BUILD)/$(word 1,$(subst @, ,$(r)))/$(word 2,$(subst @, ,$(r))).result)
 
+KNOWN_LISTS   = $(wildcard $(foreach b,$(BLOCKS),tests/$(b)/known_failing.txt))
 test:
 	@rm -f $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(RESULTS) || true
 	@cat $(RESULTS) 2>/dev/null | sort > $(BUILD)/test_summary.txt; cat $(BUILD)/test_summary.txt; \
 	runs=$(words $(RESULTS)); pass=$$(grep -c '^PASS' $(BUILD)/test_summary.txt); \
-	fail=$$((runs - pass)); echo "$$pass passed, $$fail failed ($(BLOCKS))"; \
-	[ $$runs -gt 0 ] && [ $$fail -eq 0 ]
+	known=$$(grep -c '^KNOWN-FAIL' $(BUILD)/test_summary.txt); fail=$$((runs - pass - known)); \
+	echo "$$pass passed, $$fail failed"; echo "$$known known failing ($(or $(KNOWN_LISTS),no known_failing.txt))"; \
+	echo "blocks: $(BLOCKS)"; [ $$runs -gt 0 ] && [ $$fail -eq 0 ]
 
-# Coverage, per block with a run list tests/<block>/coverage_runs.txt (lines
-# `<test dir> <run> [plusargs]`; without plusargs the run is the one of that
-# name in the directory's runs.txt). Each listed bench is built again under
-# $(BUILD)/coverage/ with line, branch and cover-property coverage, with the
-# block's bound cover modules; each run writes its own database, and the
-# databases are merged and checked by flow/coverage_report.py against the
-# thresholds, the waivers and the cover points. Run it with -j (3 or 4).
+# Coverage of every block, from its run list tests/<block>/coverage_runs.txt
+# (lines `<test dir> <run> [plusargs]`; without plusargs the run is the one of
+# that name in the directory's runs.txt); a block without one fails. Each
+# listed bench is built again under $(BUILD)/coverage/ with line, branch and
+# cover-property coverage, with the block's bound cover modules; each run
+# writes its own database, and the databases are merged and checked by
+# flow/coverage_report.py against the thresholds, the waivers and the cover
+# points. Run it with -j (3 or 4).
 COV_MIN       := 90
 COV_DIR       := $(BUILD)/coverage
-COV_BLOCKS    := $(strip $(or $(BLOCK),$(foreach b,$(ALL_BLOCKS),$(if $(wildcard tests/$(b)/coverage_runs.txt),$(b)))))
-COV_UNMEASURED = $(filter-out $(COV_BLOCKS),$(BLOCKS))
+COV_BLOCKS    := $(BLOCKS)
 # After files.f, so that these win: -O1 builds in half the time of -O2 and
 # runs about a quarter slower; link-time optimization costs more than it saves.
 COV_FLAGS     := --coverage-line --coverage-user -CFLAGS -O1 -CFLAGS -fno-lto -LDFLAGS -fno-lto -LDFLAGS -O1
@@ -136,9 +152,9 @@ endef
 $(foreach r,$(COV_RUN_LINES),$(eval $(call COV_RUN_RULE,$(r))))
 
 coverage: $(addprefix coverage-,$(COV_BLOCKS))
-	@$(if $(COV_UNMEASURED),echo "coverage: not measured (no run list): $(COV_UNMEASURED)";) echo "coverage: PASS ($(COV_BLOCKS))"
+	@echo "coverage: PASS ($(COV_BLOCKS))"
 coverage-%:
-	@[ -f tests/$*/coverage_runs.txt ] || { echo "coverage: FAIL, tests/$*/coverage_runs.txt missing"; exit 1; }
+	@[ -f tests/$*/coverage_runs.txt ] || { echo "coverage: FAIL ($*), not measured: tests/$*/coverage_runs.txt missing"; exit 1; }
 	@rm -f $(call cov_results,$*) $(COV_DIR)/$*.merged.dat
 	@$(MAKE) --no-print-directory -k $(call cov_results,$*) || true
 	@runs=$(words $(call cov_results,$*)); pass=$$(cat $(call cov_results,$*) 2>/dev/null | grep -c '^PASS'); \
@@ -148,34 +164,41 @@ coverage-%:
 	  || { cat $(COV_DIR)/$*.merge.log; echo "coverage: FAIL ($*), merge"; exit 1; }
 	@python3 flow/coverage_report.py $(COV_DIR)/$*.merged.dat rtl/$* flow/$*/coverage_waivers.txt $(COV_MIN) \
 	  $(COV_DIR)/$*.cover_points.txt $(wildcard sva/$*/*_cover.sv)
-# Mutation test of ps2_host: each row of the mutant table is planted in a copy
-# of rtl/ sva/ tests/ and run against its test, once that test has passed
-# unmutated. Fails on a survivor that is not waived, a time-out or a build
-# error. ccache, where installed, shares the unchanged objects between copies.
-MUTANT_TABLE   := tests/ps2_host/mutants.tsv
+# Mutation test of every block: each row of tests/<block>/mutants.tsv is
+# planted in a copy of rtl/ sva/ tests/ and run against its test, once that
+# test has passed unmutated. A block fails on a survivor that is not waived,
+# more than two waived, a time-out, a build error or a missing table. ccache,
+# where installed, shares the unchanged objects between copies.
 MUTANT_DIR      = $(BUILD)/mutants
 MUTANT_TIMEOUT := 600
-MUTANT_ROWS    := $(shell awk -F'\t' '!/^#/ && NF {print $$1 "@" $$6 "/" $$7}' $(MUTANT_TABLE))
-MUTANT_IDS      = $(foreach r,$(MUTANT_ROWS),$(word 1,$(subst @, ,$(r))))
-MUTANT_RESULTS  = $(foreach m,$(MUTANT_IDS),$(MUTANT_DIR)/$(m).result)
-MUTANT_KILLERS  = $(sort $(foreach r,$(MUTANT_ROWS),$(BUILD)/$(word 2,$(subst @, ,$(r))).result))
-MUTANT_ENV      = MUTANT_TABLE=$(MUTANT_TABLE) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
-                  SIM_FLAGS='$(SIM_FLAGS)' SIM_PLUSARGS='$(SIM_PLUSARGS)' \
+mutant_table    = tests/$(1)/mutants.tsv
+mutant_rows     = $(if $(wildcard $(call mutant_table,$(1))),$(shell awk -F'\t' '!/^#/ && NF {print $$1 "@" $$6 "/" $$7}' $(call mutant_table,$(1))))
+mutant_ids      = $(foreach r,$(call mutant_rows,$(1)),$(word 1,$(subst @, ,$(r))))
+mutant_results  = $(foreach m,$(call mutant_ids,$(1)),$(MUTANT_DIR)/$(1)/$(m).result)
+mutant_killers  = $(sort $(foreach r,$(call mutant_rows,$(1)),$(BUILD)/$(word 2,$(subst @, ,$(r))).result))
+MUTANT_ENV      = MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) SIM_FLAGS='$(SIM_FLAGS)' SIM_PLUSARGS='$(SIM_PLUSARGS)' \
                   $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(MUTANT_DIR))/ccache)
 .PHONY: mutants
-mutants:
-	@rm -f $(MUTANT_RESULTS) $(MUTANT_KILLERS)
-	@$(MAKE) --no-print-directory -k $(MUTANT_RESULTS) || true
-	@bad=0; for k in $(MUTANT_KILLERS); do grep -q '^PASS' $$k 2>/dev/null || { echo "unmutated run fails: $$k"; bad=1; }; done; \
-	for m in $(MUTANT_IDS); do cat $(MUTANT_DIR)/$$m.result 2>/dev/null || echo "no-result $$m"; done > $(MUTANT_DIR)/summary.txt; \
-	echo "---- mutants"; cat $(MUTANT_DIR)/summary.txt; \
-	runs=$(words $(MUTANT_IDS)); killed=$$(grep -c '^killed ' $(MUTANT_DIR)/summary.txt); \
-	waived=$$(grep -c '^SURVIVED .*(waived: ' $(MUTANT_DIR)/summary.txt); \
-	echo "mutants: $$killed of $$runs killed, $$waived waived, score $$((100 * killed / runs))%"; \
+mutants: $(addprefix mutants-,$(BLOCKS))
+	@echo "mutants: PASS ($(BLOCKS))"
+mutants-%:
+	@[ -f $(call mutant_table,$*) ] || { echo "mutants: FAIL ($*), no mutant table $(call mutant_table,$*)"; exit 1; }
+	@rm -f $(call mutant_results,$*) $(call mutant_killers,$*); mkdir -p $(MUTANT_DIR)/$*
+	@$(MAKE) --no-print-directory -k $(call mutant_results,$*) || true
+	@bad=0; for k in $(call mutant_killers,$*); do grep -q '^PASS' $$k 2>/dev/null || { echo "unmutated run fails: $$k"; bad=1; }; done; \
+	sum=$(MUTANT_DIR)/$*/summary.txt; \
+	for m in $(call mutant_ids,$*); do cat $(MUTANT_DIR)/$*/$$m.result 2>/dev/null || echo "no-result $$m"; done > $$sum; \
+	echo "---- mutants ($*)"; cat $$sum; \
+	runs=$(words $(call mutant_ids,$*)); killed=$$(grep -c '^killed ' $$sum); \
+	waived=$$(grep -c '^SURVIVED .*(waived: ' $$sum); \
+	echo "mutants: $$killed of $$runs killed, $$waived waived, score $$((100 * killed / (runs ? runs : 1)))% ($*)"; \
 	[ $$bad -eq 0 ] && [ $$runs -gt 0 ] && [ $$waived -le 2 ] && [ $$((killed + waived)) -eq $$runs ]
-$(foreach r,$(MUTANT_ROWS),$(eval $(MUTANT_DIR)/$(word 1,$(subst @, ,$(r))).result: $(BUILD)/$(word 2,$(subst @, ,$(r))).result))
-$(MUTANT_DIR)/%.result: $(MUTANT_TABLE) flow/mutants.sh
-	@$(MUTANT_ENV) flow/mutants.sh $* $(MUTANT_DIR)
+define MUTANT_BLOCK_RULE
+$(foreach r,$(call mutant_rows,$(1)),$(eval $(MUTANT_DIR)/$(1)/$(word 1,$(subst @, ,$(r))).result: $(BUILD)/$(word 2,$(subst @, ,$(r))).result))
+$(MUTANT_DIR)/$(1)/%.result: $(call mutant_table,$(1)) flow/mutants.sh
+	@MUTANT_TABLE=$(call mutant_table,$(1)) $$(MUTANT_ENV) flow/mutants.sh $$* $(MUTANT_DIR)/$(1)
+endef
+$(foreach b,$(BLOCKS),$(if $(wildcard $(call mutant_table,$(b))),$(eval $(call MUTANT_BLOCK_RULE,$(b)))))
 
 clean:
 	rm -rf $(BUILD)
@@ -183,11 +206,13 @@ clean:
 # Formal proofs (CI): every sva/<block>/formal/<proof>.sby under SymbiYosys,
 # one work folder each in $(BUILD)/formal/<block>/<proof>; they run in
 # parallel under make -j. Only sby's PASS passes: FAIL, UNKNOWN (induction
-# not closed), TIMEOUT, ERROR or a missing tool or file fail the target.
+# not closed), TIMEOUT, ERROR, a missing tool or file, or a block without a
+# proof fail the target.
 FORMAL_SBY     := $(foreach b,$(BLOCKS),$(wildcard sva/$(b)/formal/*.sby))
 formal_id       = $(subst /formal/,/,$(patsubst sva/%.sby,%,$(1)))
 FORMAL_RESULTS := $(foreach f,$(FORMAL_SBY),$(BUILD)/formal/$(call formal_id,$(f)).result)
 FORMAL_TIMEOUT := 600
+FORMAL_UNPROVED = $(foreach b,$(BLOCKS),$(if $(wildcard sva/$(b)/formal/*.sby),,$(b)))
 define FORMAL_RULE
 $(BUILD)/formal/$(call formal_id,$(1)).result: $(1) $(wildcard $(dir $(1))*.sv) $(wildcard rtl/$(word 2,$(subst /, ,$(1)))/*.sv)
 	@mkdir -p $(BUILD)/formal/$(word 2,$(subst /, ,$(1))); start=$$$$(date +%s); \
@@ -207,18 +232,24 @@ formal:
 	@mkdir -p $(BUILD)/formal; cat $(FORMAL_RESULTS) 2>/dev/null | sort > $(BUILD)/formal/summary.txt; \
 	echo "formal summary:"; cat $(BUILD)/formal/summary.txt; \
 	proofs=$(words $(FORMAL_RESULTS)); pass=$$(grep -c '^PASS' $(BUILD)/formal/summary.txt); \
-	echo "$$pass of $$proofs proofs passed ($(BLOCKS))"; [ $$proofs -gt 0 ] && [ $$pass -eq $$proofs ]
+	echo "$$pass of $$proofs proofs passed ($(BLOCKS))"; bad=0; \
+	for b in $(FORMAL_UNPROVED); do echo "formal: FAIL ($$b), no proof sva/$$b/formal/*.sby"; bad=1; done; \
+	[ $$bad -eq 0 ] && [ $$proofs -gt 0 ] && [ $$pass -eq $$proofs ]
 
 # Release sign-off of one block, outside CI: the stock OpenROAD flow on
-# ASAP7 with flow/<block>/config.mk, then the worst slack per corner.
+# ASAP7 with flow/<block>/config.mk, then the gate flow/pnr_check.tcl (slack
+# per corner, unrouted nets, router DRC, cell figures), which fails the target.
 one_block     = $(if $(filter 1,$(words $(BLOCKS))),$(BLOCKS),$(error name one block: BLOCK=<name>))
 PNR_DIR       = $(abspath $(BUILD)/pnr/$(call one_block))
 PNR_MAKE      = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath flow/$(call one_block)/config.mk) \
-                PROJECT_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$$(nproc)
+                PROJECT_ROOT=$(CURDIR) WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)
+PNR_LOG       = $(PNR_DIR)/logs/asap7/$(call one_block)/base/pnr_check.log
+NUM_CORES    ?= $(shell nproc)
 pnr:
 	mkdir -p $(PNR_DIR)
 	$(PNR_MAKE) $(or $(PNR_TARGET),finish)
-	$(PNR_MAKE) RUN_SCRIPT=$(abspath flow/corner_slack.tcl) run | grep '^slack'
+	@rm -f $(PNR_LOG); set -o pipefail; $(PNR_MAKE) RUN_SCRIPT=$(abspath flow/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check run \
+	  | grep -E '^pnr:|ERROR|Error' && grep -q '^pnr: PASS' $(PNR_LOG)
 
 # Release sign-off, outside CI, after pnr: the synthesized netlist (the flow
 # writes it as 1_2_yosys.v; GLS_NETLIST may name 6_final.v instead) with the

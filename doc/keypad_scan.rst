@@ -219,7 +219,8 @@ IRQ_STATUS, IRQ_ENABLE, IRQ_LEVEL
 === =============== ====== ======================================================
 bit source          access set by
 === =============== ====== ======================================================
-0   OVERFLOW        W1C    an event dropped because the FIFO was full
+0   OVERFLOW        W1C    an event dropped because the FIFO was full; set two
+                           cycles after the dropped push
 1   GHOST           W1C    STATUS.GHOST rose from 0 to 1
 2   WAKE            W1C    the sequencer left ``SEQ_IDLE`` on a row going low
 3   FIFO_LEVEL      RO     level source: FIFO level >= IRQ_LEVEL threshold
@@ -530,7 +531,8 @@ Examples (X = 1 in R, G = the ghost, # = guarded at its column's sample)::
 Status and interrupt: STATUS.GHOST is 1 while a rectangle exists anywhere
 in R and ACTIVE_CONFIG.GHOST_EN = 1; it is computed from R in two
 registered stages, so it shows R of two cycles earlier (a sample at ts moves
-it at ts + 4). IRQ_STATUS.GHOST is set in the cycle after STATUS.GHOST rises.
+it at ts + 4). GHOST_EN masks the second stage, so STATUS.GHOST follows a
+GHOST_EN change one cycle later. IRQ_STATUS.GHOST is set in the cycle after STATUS.GHOST rises.
 
 With GHOST_EN = 0 (matrices with a diode per key) nothing is guarded and
 STATUS.GHOST stays 0: every key is reported (n-key rollover). Three keys on
@@ -549,8 +551,8 @@ Idle mode
 With ACTIVE_CONFIG.IDLE_EN = 1 the sequencer counts *empty scans*: scans in
 which every sample read all rows released and after which no debounced key
 is down (STATUS.KEY_DOWN = 0 at the scan end tick). An empty scan
-increments the idle count (reset 0); any other scan, or IDLE_EN = 0, clears
-it. At the end of the scan that makes the count reach ACTIVE_CONFIG.IDLE_SCANS
+increments the idle count (reset 0); any other scan, IDLE_EN = 0 or
+ENABLE = 0 clears it. At the end of the scan that makes the count reach ACTIVE_CONFIG.IDLE_SCANS
 (the value of that scan), the sequencer enters ``SEQ_IDLE`` instead of
 starting a new scan, and the count returns to 0:
 
@@ -814,6 +816,33 @@ interface are registered. Sign-off is at ROWS = COLS = 8, the largest
 matrix. The row inputs are asynchronous and go only into the synchronizers;
 the SDC says so with a false path and its reason.
 
+Constraints (``flow/keypad_scan/constraint.sdc``), at 400 MHz:
+
+================== ================ ==========================================
+constraint         value            reason
+================== ================ ==========================================
+clock ``pclk``     2,500 ps         the family's clock
+clock uncertainty  setup 50 ps,     jitter and skew estimate; hold sees no
+                   hold 20 ps       cycle-to-cycle jitter
+input delay        max 500 ps       APB inputs and ``presetn``: the fabric
+                   (20 %), min 0    and reset synchronizer have 80 %; min 0
+                                    credits the fabric's shortest path with
+                                    no delay
+output delay       max 500 ps       every output (``kp_col_oe_o`` included),
+                   (20 %), min      each from a flop; min is minus the
+                   -25 ps           receiving flop's hold (ASAP7 RVT
+                                    fast-corner DFF D-pin hold at most
+                                    22.7 ps at slews to 80 ps)
+driving cell       ASAP7 BUFx2      ``BUFx2_ASAP7_75t_R`` on every input but
+                                    ``pclk``, the rows included
+output load        4 fF             every output: a few gate inputs and their
+                                    wire
+``kp_row_i``       500 ps input     asynchronous (a key closes at any time),
+                   delay, false     into synchronizers only: no timing
+                   path from them   relation to check; the delay keeps them
+                                    constrained like every other port
+================== ================ ==========================================
+
 Targets
 =======
 
@@ -900,6 +929,252 @@ top level                        directed at the defaults; 10,000 random actions
                                  mid-event-burst; idle and wake with presses at
                                  every column position; every outcome above
 ================================ ===============================================
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``sva/keypad_scan/formal/``,
+one ``.sby`` each: one per unit but the sync cell and the RAM wrapper, and
+the sequencer and the debouncer again at 8 x 8. Each binds a
+property module into the unit: immediate assertions over the unit's signals
+and registered history, a model written from this specification, assumptions
+for the environment only, and the unit's internal state tied to the model
+(the invariants that close the induction). Every other input is free in
+every cycle, and reset may come in any cycle. A proof passes only as a full
+proof, base case and induction step; none is a bounded check.
+
+============ ============= ============================================ ===================== ======== == ======
+proof        unit          properties                                   parameters used       engine   k  result
+============ ============= ============================================ ===================== ======== == ======
+scan_seq     scan          over a count of the cycles each column has   CLK_MHZ 400, ROWS 4,  smtbmc   4  PASS
+             sequencer     been driven: no column pulled in reset or    COLS 4, SYNC_STAGES   bitwuzla
+                           off, exactly column STATUS.COLUMN while      2; DWELL_US and
+                           scanning, every column in idle; each dwell   SETTLE_US any legal
+                           exactly DWELL_US x CLK_MHZ cycles, columns   pair (1 <= S < D, the
+                           in order, a scan stops only after the last;  register file's
+                           one sample per column, registered in drive   proof), every other
+                           cycle SETTLE_US x CLK_MHZ + 1, of the driven setting free
+                           column, with the pins of SYNC_STAGES + 1
+                           cycles earlier; at a scan end off, idle or
+                           a new scan as `Sequencer states`_ orders
+                           them, idle exactly after IDLE_SCANS empty
+                           scans; from off a scan as ENABLE reads 1;
+                           from idle off, or a wake at column 0 on any
+                           synchronized row low, and the WAKE strobe
+                           exactly then; ACTIVE copied from the
+                           settings read at a scan start and held
+                           otherwise, ACTIVE_CONFIG.ENABLE 1 exactly
+                           while scanning or idle
+scan_seq_8x8 scan          as scan_seq                                  CLK_MHZ 10, ROWS 8,   smtbmc   11 PASS
+             sequencer                                                  COLS 8, SYNC_STAGES   bitwuzla
+                                                                        8
+ghost_guard  ghost guard   R is the latest sample of each column; a key ROWS 4, COLS 4;       smtbmc   4  PASS
+                           guarded exactly when GHOST_EN and it is a    environment: samples  bitwuzla
+                           corner of a rectangle with three or four     three cycles apart
+                           corners set in R, its column just replaced   or more, inside the
+                           (counted corner by corner over every         matrix
+                           rectangle); the guarded sample the sample
+                           of u in u + 2; GHOST = GHOST_EN of n - 1
+                           AND a rectangle in R of n - 2
+debounce     debouncer     the debounced state of every key the rule    ROWS 4, COLS 4;       smtbmc   3  PASS
+                           of `Debounce`_ (guard, then equal, then the  DEBOUNCE any 0 .. 255 bitwuzla
+                           N-th differing sample, N of that sample):    in every cycle;
+                           no flip before N consecutive differing       environment: samples
+                           samples, none while guarded; one event per   ROWS + 2 cycles apart
+                           flip, with its direction, in v + 2 + k for   or more
+                           the k-th changed row in ascending order, no
+                           other event; KEY_DOWN the OR of the state a
+                           cycle late; counters in the RAM wrapper the
+                           model's
+debounce_8x8 debouncer     as debounce                                  ROWS 8, COLS 8        smtbmc   3  PASS
+                                                                                              bitwuzla
+event_fifo   event FIFO    level equal to a circular-buffer model, FULL FIFO_DEPTH 16 (a      smtbmc   3  PASS
+                           at FIFO_DEPTH, head valid exactly when not   15-entry RAM:         bitwuzla
+                           empty; drop-newest: OVERFLOW in c + 1        pointers wrap at a
+                           exactly for a push at full with no pop and   non-power of two)
+                           no flush; flush empties; head the oldest
+                           unread event and the RAM behind it in order
+apb_regs     register file pready exactly in access phases, pslverr     APB_ADDR_WIDTH 12,    smtbmc   3  PASS
+                           only with it and exactly for an unmapped     FIFO_DEPTH 16;        bitwuzla
+                           offset or a refused TIMING write, prdata 0   environment: any APB4
+                           outside access phases; TIMING always 1 <=    requester
+                           SETTLE_US < DWELL_US, a refused write
+                           changes nothing, an accepted one stores the
+                           merged value; DEBOUNCE, IDLE_SCANS and
+                           IRQ_LEVEL clamps; DATA pop and FLUSH strobes
+                           exactly in their access phase; CONFIG,
+                           TIMING, IRQ_ENABLE, IRQ_LEVEL change only
+                           after a write access to them; sticky IRQ
+                           bits set the cycle after their event, clear
+                           only by their W1C with pstrb[0], a set
+                           winning over a clear; irq_o the registered
+                           OR of IRQ_STATUS AND IRQ_ENABLE
+============ ============= ============================================ ===================== ======== == ======
+
+The proofs fit together: the sequencer's TIMING assumption is the register
+file's proved invariant; the ghost guard's and the debouncer's sample
+spacing follow from the sequencer's proved sample time (samples at least
+2 x CLK_MHZ apart). Each proof takes 4 to 27 s with its elaboration
+(scan_seq_8x8 the longest), and ``make -j2 formal`` about 55 s.
+
+Every property above also stands as concurrent SVA in the unit's bound
+checker (the block headed "counterparts of the proof" at the end of each
+checker, or an assertion above it that states the same), so it runs in
+``make test`` too; the register file's checker is bound in the top-level
+benches. Not in the checkers: the induction invariants on the sequencer's
+timers and the debouncer's RAM and pending rows, whose observable
+consequences the checkers state. The sequencer's checker runs at COLS = 1
+too, where a column start is the end of the count, not a new drive.
+
+Not proved formally: the synchronizer and the RAM wrapper on their own, the
+top level's wiring, the ghost guard at 8 x 8 (its unit test covers every
+rectangle there), and the latency
+and event-count targets (`Targets`_), which the tests measure.
+
+Coverage
+--------
+
+``make coverage BLOCK=keypad_scan`` (``-j3``) builds the benches of the runs
+in ``tests/keypad_scan/coverage_runs.txt`` a second time under
+``$(BUILD)/coverage/`` with Verilator's line coverage and the bound cover
+modules (``sva/keypad_scan/*_cover.sv``, one per unit and one for the top
+level, cover properties only), runs them and checks the merged database as
+the PS/2 host's specification (section Coverage) describes: line and branch
+points of ``rtl/keypad_scan/``, merged over instances, at least 90 % of each
+in every module, every cover point hit, every waiver used.
+
+Instrumented runs: every unit run (``apb_regs``, ``debounce``,
+``event_fifo``, ``ghost_guard``, ``scan_seq``, ``sync_cell``; 10 runs) and
+seven directed top-level tests in the CLK_MHZ 10 build (``top/random_4x4``):
+``registers``, ``idle``, ``reset``, ``overflow``, ``ghost``, and ``defaults``
+and ``settings`` as coverage-only runs (a scan at the reset settings is
+10,000 cycles there, 400,000 at CLK_MHZ 400). The random bulk and the
+400 MHz and 8 x 8 top-level runs are not instrumented.
+
+======================= =====================================================
+area                    cover points (``c_<name>``)
+======================= =====================================================
+sync cell               a reset that finds a 0 in the chain,
+                        ``sync_reset_to_one``; an edge through in exactly
+                        STAGES cycles, ``sync_delay_stages_{2,8}``
+scan sequencer          a column ending D x C cycles after its start and
+                        sampled S x C cycles in (counted in the cover module),
+                        ``seq_timing_{d2_s1,d255_s254,defaults}``;
+                        ``seq_column_{next,wrap}``; a scan ending
+                        COLS x D x C cycles after its start,
+                        ``seq_scan_period``; ``seq_enable_while_off``,
+                        ``seq_enable_cleared_{mid_scan,in_idle}``,
+                        ``seq_off_at_scan_end``;
+                        ``seq_settings_written_mid_scan``,
+                        ``seq_active_copy_at_start``;
+                        ``seq_idle_after_{1,2,255}``;
+                        ``seq_idle_count_cleared_by_{row,key_down}``;
+                        ``seq_wake_row_{0..7}``, ``seq_wake_first_idle_cycle``
+ghost guard             R equal to each example of `Ghost guard`_ with the
+                        guard exactly as listed, ``ghost_example_{1..5}``;
+                        each corner as the third to close,
+                        ``ghost_third_corner_{low,high}_{low,high}``; a
+                        released corner guarded (three corners, one from an
+                        older sample), ``ghost_stale_rectangle``;
+                        ``ghost_en_off_rectangle``, ``ghost_en_on_guard``;
+                        ``ghost_status_{rise,fall}``; ROWS or COLS 1,
+                        ``ghost_single_line``; ``ghost_8x8_far_corner``
+debouncer               ``db_flip_n_{0,1,2,255}``; ``db_glitch_n_minus_1``;
+                        ``db_change_on_nth``; ``db_n_lowered``;
+                        ``db_rows_flip_together``;
+                        ``db_guard_holds_{press,release}``,
+                        ``db_guard_clears_count``; a column's first sample
+                        over non-zero, never-written RAM,
+                        ``db_random_initial_counters``
+event FIFO              ``fifo_full``, ``fifo_overflow``,
+                        ``fifo_push_pop_{full,one,empty}``,
+                        ``fifo_pop_empty``, ``fifo_flush``,
+                        ``fifo_flush_{push,pop}``, ``fifo_ram_wrap``
+register file           a read of each register, ``regs_read_<name>`` (15);
+                        ``regs_write_{config,timing,flush,irq_status,``
+                        ``irq_enable,irq_level,read_only}``,
+                        ``regs_write_{partial,no}_strobe``;
+                        ``regs_unmapped_{read,write}``; ``regs_w1c``,
+                        ``regs_set_and_clear``;
+                        ``regs_data_{read_empty,pop}``;
+                        ``regs_clamp_{debounce,idle_scans,irq_level_zero,``
+                        ``irq_level_depth}``;
+                        ``regs_timing_refused_{settle_zero,settle_dwell}``;
+                        ``regs_irq_{overflow,ghost,wake,fifo_level,raised}``
+top level               ``top_reset_mid_{scan,event_burst}`` (sampled at the
+                        falling edge of ``presetn``, from the second reset);
+                        ``top_event_at_defaults``;
+                        ``top_event_ghost_en_{on,off}``;
+                        ``top_keys_read_after_overflow``; a press at every
+                        column as the first event after a wake,
+                        ``top_wake_every_column``
+======================= =====================================================
+
+The plan's items that are runs or figures rather than RTL conditions (the
+random bulk with its matrices and GHOST_EN settings, the latency figure, the
+FIFO against its queue model, every outcome) are measured by ``make test``,
+not by cover points. Exclusions: none; ``flow/keypad_scan/coverage_waivers.txt``
+holds no waiver.
+
+Result: every module at 100 % of its line and branch points (block: 144 of
+144 lines, 134 of 134 branches; the top level has no point of its own) and
+115 of 115 cover points hit. On a shared 8-core machine (load about 25),
+``make -j3 coverage BLOCK=keypad_scan`` took 8 min 18 s of wall time and
+11 CPU-minutes with all seven instrumented benches rebuilt, most of it
+building them.
+
+Mutants
+-------
+
+``make mutants BLOCK=keypad_scan`` plants the deliberate faults of
+``tests/keypad_scan/mutants.tsv`` one at a time in a copy of ``rtl/``,
+``sva/`` and ``tests/`` (never in the product) and runs each against its
+killing run, with the table, kill rule and 600 s time-out of the PS/2 host's
+specification (section Mutants).
+
+The lines were drawn once, with seed 20261219, from the 467 candidate
+statements of the units ``rtl/keypad_scan/keypad_scan_*.sv`` (the top level
+``keypad_scan.sv`` only checks parameters and wires the units, so it is no
+candidate; the package only declares):
+
+::
+
+  grep -nHE '(<=| = |==|!=|&&|\|\||\bif \(|: begin$)' rtl/keypad_scan/keypad_scan_*.sv \
+  | grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|typedef|\$fatal|default:)' \
+  | grep -vE '_pkg\.sv:|begin : g_|if \(!presetn\)' \
+  | shuf --random-source=<(yes 20261219) -n 60
+
+The first 30 lines that qualify were taken, in drawn order (draws 1 to 32).
+Two did not qualify, each the all-zero default of a struct or vector whose
+every bit is assigned below it (``scan_seq.sv:351``, ``apb_regs.sv:403``).
+
+============== ======= ======= ====
+unit           mutants control data
+============== ======= ======= ====
+scan_seq       12      12      0
+apb_regs       12      4       8
+ghost_guard    4       1       3
+event_fifo     1       1       0
+sync_cell      1       0       1
+all            30      18      12
+============== ======= ======= ====
+
+The draw put no line in the debouncer.
+
+Result: 30 of 30 killed, none waived, so no equivalence proof was needed;
+22 fell to a bound checker's assertion, 8 to a bench's model or direct
+checks. Every killing run is a unit run (``seed_1`` of ``scan_seq``,
+``apb_regs``, ``ghost_guard``, ``event_fifo`` and ``sync_cell``). One
+survived the first run: m25 computes the TIMING refusal in every setup
+phase, not only a write's, which changes PSLVERR only for a read of TIMING
+with PSTRB set, which APB4 forbids; the register-file unit test now also
+reads with PSTRB and PWDATA left set (a read is no refused write, so by the
+``pslverr`` rule of `Ports`_ it never answers PSLVERR at a mapped offset),
+and that kills it. On a
+shared 8-core machine (load 20 to 27 from other work), ``make -j3 mutants
+BLOCK=keypad_scan`` took 12 min 17 s of wall time and 12 CPU-minutes with
+the ccache of an earlier run, the five unmutated runs included; the first
+run of the 30 rows from an empty cache took 17 min and 18 CPU-minutes.
 
 Known issues
 ============

@@ -115,11 +115,18 @@ parameter            default legal range        meaning
                                                 acknowledge
 ==================== ======= ================== =============================================
 
-Fixed constant: ``LINE_QUIET_US`` = 70 (``ps2_host_pkg``), the clock-high
-time that counts as a quiet line and as a frame boundary. It lies above the
-protocol's longest in-frame high phase (50 us) and below the 110 us the
-reference device leaves between bytes (reference article, section 6, steps
-9, 1, 2 and 5: 20 + 50 + 20 + 20 us).
+Fixed constants of the receiver's quiet counter (``ps2_host_pkg``):
+``LINE_QUIET_US`` = 70, the counter's load and the clock-high time of a
+frame boundary. It lies above the protocol's longest in-frame high phase
+(50 us) and below the 110 us the reference device leaves between bytes
+(reference article, section 6, steps 9, 1, 2 and 5: 20 + 50 + 20 + 20 us).
+``REARM_QUIET_US`` = 52, the clock-high time after which the receiver
+re-arms after reset or a STOP, START or TIMEOUT error. It lies above the
+protocol's longest in-frame high phase (50 us), so a mid-frame edge is
+never taken for a start bit, and below the 55 us after a stop bit's rising
+edge at which a legal device's next start edge can fall: the clock high at
+least 50 us before the device transmits, then data at least 5 us before the
+falling edge ("The PS/2 Mouse/Keyboard Protocol", communication).
 
 Fixed constants of the post-stop guard (`Post-stop guard`_):
 ``POST_STOP_US`` = 50, the clock-high time after a stop edge by which the
@@ -258,7 +265,8 @@ IRQ_STATUS, IRQ_ENABLE, IRQ_LEVEL
 === =============== ====== ======================================================
 bit source          access set by
 === =============== ====== ======================================================
-0   OVERFLOW        W1C    a push dropped because the FIFO was full
+0   OVERFLOW        W1C    a push dropped because the FIFO was full; set in
+                           push + 2, the cycle after the FIFO's overflow strobe
 1   ERROR           W1C    the parser emitted an error event (queued or dropped)
 2   COMMIT_DONE     W1C    a commit reached ``SEQ_RELEASE`` or, served from a
                            flow hold, ``SEQ_FLOW_DONE``
@@ -438,7 +446,7 @@ States
 state             meaning
 ================= =============================================================
 ``RX_OFF``        ACTIVE.ENABLE = 0; nothing is emitted
-``RX_WAIT_QUIET`` disarmed; arms when the clock has been high LINE_QUIET_US
+``RX_WAIT_QUIET`` disarmed; arms when the clock has been high REARM_QUIET_US
 ``RX_WAIT_HIGH``  after the block's own clock hold; arms when the clock is high
 ``RX_IDLE``       armed; the next falling edge is a start bit
 ``RX_FRAME``      inside a frame, counting edges 2 .. 11
@@ -451,7 +459,11 @@ Transitions, in priority order, every cycle:
    transmitter not idle): to
    ``RX_HELD``; a partial frame is dropped silently, no byte and no error.
    The device sees the low clock and resends the whole byte (reference
-   article, section 6, steps 6 and 9).
+   article, section 6, steps 6 and 9). A device that resends the whole
+   chunk instead ("The PS/2 Mouse/Keyboard Protocol", communication)
+   repeats the codes of that chunk already taken when a hold cuts a later
+   byte of it (Print Screen, Pause, a mouse packet); prefixes are
+   idempotent, so every other key arrives once.
 2. ACTIVE.ENABLE = 0: to ``RX_OFF``; a partial frame is dropped, nothing
    emitted.
 3. ``RX_OFF``: to ``RX_WAIT_QUIET`` (only after reset; ENABLE changes only in
@@ -459,7 +471,9 @@ Transitions, in priority order, every cycle:
 4. ``RX_HELD``, hold low: to ``RX_WAIT_HIGH``. The device has aborted, so a
    high clock is enough.
 5. ``RX_WAIT_HIGH``: filtered clock high: to ``RX_IDLE``.
-6. ``RX_WAIT_QUIET``: quiet: to ``RX_IDLE``.
+6. ``RX_WAIT_QUIET``: quiet count at or below LINE_QUIET_US -
+   REARM_QUIET_US (18): to ``RX_IDLE``. A clock already high that long when
+   the state is entered arms in the next cycle.
 7. ``RX_IDLE``, ``clk_fall``: data 0: to ``RX_FRAME`` and the timeout starts;
    data 1: emit START, to ``RX_WAIT_QUIET``.
 8. ``RX_FRAME``, ``clk_fall`` on edge 11: stop 0: emit STOP, to
@@ -470,9 +484,13 @@ Transitions, in priority order, every cycle:
    ``RX_WAIT_QUIET``. A fall on edges 2 .. 10 in the expiring cycle loses to
    the timeout, so a stall is never stretched past the bound below.
 
-A stop-bit error and a timeout re-arm on a quiet line, so the receiver never
-takes a mid-frame edge for a start bit and recovers after one corrupted
-frame. A parity error keeps the frame alignment, so it re-arms at once.
+START, STOP and TIMEOUT errors (and reset) re-arm after REARM_QUIET_US of
+high clock, longer than any in-frame high phase, so the receiver never takes
+a mid-frame edge for a start bit and recovers after one corrupted frame. A
+legal device at the protocol's shortest gap (next start edge 55 us after the
+stop bit's rising edge) satisfies it, so the frames right behind an error
+are received. A parity error keeps the frame alignment, so it re-arms at
+once.
 
 Timers
 ------
@@ -483,10 +501,12 @@ Timers
   TIMEOUT_US microseconds of its start edge is never timed out; a stalled
   frame is discarded no later than TIMEOUT_US + 1 microseconds after its
   start edge.
-* Quiet: a 7-bit down-counter loaded with LINE_QUIET_US while the filtered
-  clock is low and decremented on each ``us_tick`` while it is high; quiet
-  means the count is 0, which is between 69 and 70 us after the rising
-  edge.
+* Quiet: a 7-bit down-counter, reset to LINE_QUIET_US, loaded with
+  LINE_QUIET_US while the filtered clock is low and decremented on each
+  ``us_tick`` while it is high, resting at 0. Arming (transition 6) is a
+  count at or below LINE_QUIET_US - REARM_QUIET_US, reached on the 52nd
+  tick at or after the rising edge, 51 to 52 us after it; quiet (the frame
+  boundary) is a count of 0, 69 to 70 us after it.
 * Guard: an 8-bit down-counter, `Post-stop guard`_.
 
 Outputs
@@ -721,18 +741,21 @@ COMMIT; COMMIT job in ``WAIT_BOUNDARY``,          joins it: the swap takes the s
 COMMIT; COMMIT job in ``RELEASE``, no transmit    a new COMMIT job starts from ``RELEASE``
 waiting
 COMMIT; COMMIT job in ``RELEASE`` with a          ``commit_queued`` set: served after the
-transmit waiting, or any TRANSMIT job state       transmit; a later COMMIT joins it
+transmit waiting, or any TRANSMIT job state but   transmit; a later COMMIT joins it
+the cycle of the transmitter's end strobe
 COMMIT; FLOW job in ``WAIT_BOUNDARY``             takes the job over: it becomes a COMMIT job
                                                   and its wait restarts with W, as from
-                                                  ``SEQ_IDLE`` (nothing is held yet)
+                                                  ``SEQ_IDLE`` (nothing is held yet); a tick
+                                                  in the takeover cycle does not act
 COMMIT; FLOW job in ``INHIBIT``                   ``commit_queued`` set: served from the held
                                                   line once ``FLOW_HOLD`` is reached
 COMMIT; ``FLOW_HOLD``, or COMMIT job in           served from the held line: ``FLOW_SWAP`` in
 ``FLOW_DONE``                                     the next cycle (after a transmit that waits
                                                   from earlier)
 TRANSMIT; ``SEQ_IDLE``                            a TRANSMIT job starts
-TRANSMIT; any COMMIT job state                    ``tx_queued`` set: served after the commit
-TRANSMIT; FLOW job in ``WAIT_BOUNDARY``           takes the job over, as for COMMIT
+TRANSMIT; any COMMIT job state but ``RELEASE``    ``tx_queued`` set: served after the commit
+TRANSMIT; FLOW job in ``WAIT_BOUNDARY``           takes the job over, as for COMMIT (a tick
+                                                  in the takeover cycle does not act)
 TRANSMIT; FLOW job in ``INHIBIT``                 ``tx_queued`` set: served from the held line
                                                   once ``FLOW_HOLD`` is reached
 TRANSMIT; ``FLOW_HOLD``                           served from the held line: ``TX_START`` in
@@ -1036,8 +1059,15 @@ earlier.
   such a commit is ACTIVE updated, with the clock released when the new
   settings end the hold.
 * A COMMIT that takes over a waiting FLOW job starts there: its bound is
-  that of a COMMIT from ``SEQ_IDLE``. A COMMIT that waits behind a transmit
-  starts at the end of that transfer; its bound runs from there.
+  that of a COMMIT from ``SEQ_IDLE``.
+* A COMMIT written while a transmit is queued or running misses the
+  target: its job starts only at the end of that transfer, so from the
+  COMMIT write it takes up to the transmit bound plus its own,
+  (T + INHIBIT_US + TX_START_US + TX_FRAME_US + 3) x C +
+  (T - 1 + INHIBIT_US) x C + 2 cycles: 7,760,802 cycles (19.4 ms) at the
+  defaults, 16 times the target. The design does not meet the target in
+  this case; it is a known issue. Software that needs the target writes
+  COMMIT only with STATUS.TX_BUSY = 0.
 * TRANSMIT: `Transmit bound`_.
 
 Commit controller ports (``ps2_host_commit_ctrl``, inside the register file)
@@ -1264,10 +1294,12 @@ condition                         outcome
 parity wrong (active sense)       error event PARITY with the byte; prefix
                                   flags and last make cleared
 stop bit 0                        error event STOP with the byte; flags and last
-                                  make cleared; re-arm on a quiet line
-start bit read as 1               error event START; re-arm on a quiet line
+                                  make cleared; re-arm after REARM_QUIET_US of
+                                  high clock
+start bit read as 1               error event START; re-arm after
+                                  REARM_QUIET_US of high clock
 frame stalls past the timeout     frame discarded; error event TIMEOUT; re-arm
-                                  on a quiet line
+                                  after REARM_QUIET_US of high clock
 glitch shorter than GLITCH_LEN    filtered out, no effect
 block holds the clock mid-frame   partial frame dropped; nothing emitted
 FIFO full at a push               newest event dropped; OVERFLOW set
@@ -1596,12 +1628,20 @@ constraint               value          reason
 clock ``pclk``           2,500 ps       400 MHz, the family's clock
 clock uncertainty        setup 50 ps,   jitter and skew estimate; hold sees no
                          hold 20 ps     cycle-to-cycle jitter
-input delay              500 ps (20 %)  on the APB inputs and ``presetn``: the
-                                        SoC's APB fabric and reset synchronizer
-                                        have the other 80 %
-output delay             500 ps (20 %)  on ``prdata``, ``pready``, ``pslverr``,
-                                        ``irq_o`` and both ``ps2_*_oe_o``; every
-                                        output comes from a flop
+input delay              max 500 ps     on the APB inputs and ``presetn``: the
+                         (20 %), min 0  SoC's APB fabric and reset synchronizer
+                                        have the other 80 %; min 0 credits the
+                                        fabric's shortest path with no delay
+output delay             max 500 ps     on every output (``prdata``,
+                         (20 %), min    ``pready``, ``pslverr``, ``irq_o``, both
+                         -25 ps         ``ps2_*_oe_o``), each from a flop; min
+                                        is minus the receiving flop's hold
+                                        (ASAP7 RVT fast-corner DFF D-pin hold
+                                        at most 22.7 ps at slews to 80 ps)
+driving cell             ASAP7 BUFx2    ``BUFx2_ASAP7_75t_R`` on every input
+                                        but ``pclk``, the PS/2 pins included
+output load              4 fF           on every output: a few gate inputs and
+                                        their wire
 PS/2 inputs              500 ps input   ``ps2_clk_i`` and ``ps2_data_i`` are
                          delay, and a   asynchronous and enter only through the
                          false path     synchronizer cells: there is no timing
@@ -1616,7 +1656,7 @@ the synchronizer flops together (no retiming, no logic between them), and
 give the pad paths of ``ps2_*_oe_o`` the budget of any slow pad output: the
 protocol acts on microseconds, so their delay is uncritical but must not be
 left unconstrained by accident. At another clock rate, set ``clk_period``
-in the SDC to match; the port delays follow as 20 % of it.
+in the SDC to match; the maximum port delays follow as 20 % of it.
 
 The block as measured (``make pnr BLOCK=ps2_host``: the stock OpenROAD flow
 on ASAP7 at the default parameters and the constraints above, routed and
@@ -1725,8 +1765,9 @@ FLOW_CONFIG) and a COMMIT; IRQ_ENABLE and IRQ_LEVEL act at once.
        /* CONFIG reads back clamped: what the commit will install.          */
        wr(PS2_IRQ_STATUS, IRQ_COMMIT_DONE);
        wr(PS2_CMD, CMD_COMMIT);
-       /* Done within TIMEOUT_US + INHIBIT_US of the write: 1.2 ms at the
-          defaults. Poll, or take the COMMIT_DONE interrupt.                */
+       /* Done within TIMEOUT_US + INHIBIT_US of the write (1.2 ms at the
+          defaults) when no transmit is queued or running; behind a
+          transmit up to 19.4 ms (Bounds). Poll, or take COMMIT_DONE.    */
        while (!(rd(PS2_IRQ_STATUS) & IRQ_COMMIT_DONE))
            ;
        wr(PS2_IRQ_STATUS, IRQ_COMMIT_DONE);
@@ -1963,8 +2004,9 @@ CAUSE name      what happened                      what the driver does
                                                    keyboard. Mouse: drop the
                                                    partial packet
 1     STOP      stop bit read as 0: framing lost   as PARITY; the receiver
-                (noise, a glitch longer than       waits for a quiet line
-                GLITCH_LEN); CODE is the byte      (70 us) and re-arms
+                (noise, a glitch longer than       re-arms after 52 us of high
+                GLITCH_LEN); CODE is the byte      clock, in time for the
+                                                   device's next byte
 2     TIMEOUT   a frame did not finish within      read STATUS.CLK_LEVEL: low
                 TIMEOUT_US of its start (device    for long is a wiring fault
                 unplugged mid-frame, clock stuck   or an absent device; else as
@@ -1984,6 +2026,10 @@ likewise send FE to a keyboard to ask for its last byte again after a
 PARITY or STOP error, but only when no command is outstanding. The
 receiver drops a frame that the block's own clock hold cuts (a COMMIT, a
 transmit, a flow hold) without any event: the device resends it whole.
+A device that resends the whole chunk instead ("The PS/2 Mouse/Keyboard
+Protocol", communication) repeats the codes of that chunk already taken
+when a hold cuts a later byte of it (Print Screen, Pause, a mouse packet);
+prefixes are idempotent, so every other key arrives once.
 
 Transmit outcomes (IRQ_STATUS.TX_DONE or TX_ERROR, with STATUS.TX_CAUSE
 kept until the next error):
@@ -2038,7 +2084,10 @@ glitch filter                    L = 0, 1, GLITCH_MAX, random; pulses L-1, L,
 receiver                         every outcome in each parity sense; timeout 1 us
                                  before and after the limit; line stuck low;
                                  hold at every edge position; reset mid-frame;
-                                 arming after each cause
+                                 arming after each cause and after reset,
+                                 start edge swept cycle by cycle across the
+                                 re-arm point; frames 55 to 60 us after an
+                                 error; boundary still at LINE_QUIET_US
 parser                           reference sequences; both prefix orders;
                                  repeated prefixes; E1 and response bytes;
                                  suppression on and off, interleaved keys;
@@ -2152,14 +2201,17 @@ frame_tx      transmitter   clock request exactly from the start strobe  TX_STAR
                             left within its timer, the outcome within
                             TX_START_US + TX_FRAME_US + 2 ticks
 frame_rx      receiver      every byte strobe ends a frame begun by a    LINE_QUIET_US 70,      smtbmc   3  PASS
-                            start edge since the last strobe, hold or    POST_STOP_US 50,       bitwuzla
-                            disable: at most one per frame, none for a   GUARD_MAX_US 120 (the
-                            cut frame; never two cycles in a row; none   package's); timeout
-                            after a cycle held or disabled, none in      free; environment: a
-                            RX_HELD or RX_OFF; guard and boundary        fall strobe only in
-                            exactly as `Post-stop guard`_ and `Outputs`_ the first low cycle
-                            define them, never high together             (the front end's
-                                                                         proof)
+                            start edge since the last strobe, hold or    REARM_QUIET_US 52,     bitwuzla
+                            disable: at most one per frame, none for a   POST_STOP_US 50,
+                            cut frame; never two cycles in a row; none   GUARD_MAX_US 120 (the
+                            after a cycle held or disabled, none in      package's); timeout
+                            RX_HELD or RX_OFF; guard and boundary        free; environment: a
+                            exactly as `Post-stop guard`_ and `Outputs`_ fall strobe only in
+                            define them, never high together;            the first low cycle
+                            RX_WAIT_QUIET to RX_IDLE in the next cycle   (the front end's
+                            exactly at a quiet count at or below         proof)
+                            LINE_QUIET_US - REARM_QUIET_US, else kept;
+                            a hold, then a disable, first
 line_frontend line front    synchronizer output the pin SYNC_STAGES      CLK_MHZ 400,           smtbmc   3  PASS
               end           cycles late, 1 from reset; each filtered     GLITCH_MAX 255,        bitwuzla
                             level follows the exact rule of `Glitch      SYNC_STAGES 2; L any
@@ -2243,7 +2295,9 @@ receiver                a good stop bit in each parity sense with each
                         parity sum: ``rx_odd_pass``, ``rx_odd_fail``,
                         ``rx_even_pass``, ``rx_even_fail``,
                         ``rx_ignore_sum_odd``, ``rx_ignore_sum_even``; a
-                        frame cut by a hold, ``rx_frame_dropped``; a reset
+                        frame cut by a hold, ``rx_frame_dropped``; a
+                        re-arm after each error that waits for the clock,
+                        ``rx_rearm_after_{stop,start,timeout}``; a reset
                         in each state, ``rx_reset_<state>`` (6)
 parser                  every event kind: ``evt_make``, ``evt_break``,
                         ``evt_extended_make``, ``evt_extended_break``,
@@ -2317,7 +2371,9 @@ wires the units):
 The first 30 lines that qualify were taken, in drawn order. A line qualifies
 when a one-line fault on it can change the unit's ports; three did not,
 each the reset value of a payload register that is always written before
-it is read (``set2_parser.sv:139``, ``frame_rx.sv:251``, ``frame_rx.sv:114``).
+it is read (``set2_parser.sv:139``, ``frame_rx.sv:251``, ``frame_rx.sv:114``,
+lines of the RTL drawn on; a row whose statement has moved since names its
+current line).
 The fault on each line is a slip a designer could make there: a dropped,
 inverted or extra condition term, a wrong state, constant, operand, field
 offset or decode default.

@@ -570,7 +570,8 @@ state              meaning
 ``AB_CHECK_SUM``   one cycle (e + 1): bounds and DIV
 ``AB_CHECK_CMP``   one cycle (e + 2): comparisons
 ``AB_CHECK_PICK``  one cycle (e + 3): outcome
-``AB_RESULT``      one cycle (e + 4): install or error strobe
+``AB_RESULT``      one cycle (e + 4; for TIMEOUT the cycle after the interval
+                   counter reads 2^21 - 1): install or error strobe
 ================== ============================================================
 
 AB_BUSY is 1 from the cycle after the AUTOBAUD access phase until the
@@ -654,7 +655,9 @@ MISMATCH  a consistency check fails                 at e + 3, second
 * AB_STOP in access phase A: AB_BUSY 0 from A + 1, no flag; the receiver
   re-arms through ``RX_WAIT_HIGH``. An AB_STOP whose access phase is the
   ``AB_RESULT`` cycle comes too late to cancel: the result takes effect as
-  above, except that an error does not re-arm.
+  above, except that an error does not re-arm. TIMEOUT also ends in
+  ``AB_RESULT``, the cycle after the counter reads 2^21 - 1, so an AB_STOP
+  there is too late as well.
 
 Counters: the interval counter (21 bits, up, saturating, 1 in the cycle
 after a fall) and the total counter (23 bits, up, 1 in the cycle after c0)
@@ -743,7 +746,7 @@ RTS: with RTS_AUTO = 1, RTS is asserted while RX_EN = 1 and RX_LEVEL <
 RTS_THRESH; with RTS_AUTO = 0 it is CTRL.RTS. ``uart_rts_n_o`` is a flop of
 NOT RTS (1 in loopback) computed from the next-cycle RX level: it changes in
 the same cycle as LEVEL.RX_LEVEL (t + 2 for a received character), with the
-CTRL and RTS_THRESH values of the cycle before. A remote that checks CTS at
+CTRL, RTS_THRESH and FORMAT.LOOPBACK values of the cycle before. A remote that checks CTS at
 each character start sends at most one more character after RTS falls, so
 RTS_THRESH <= RX_FIFO_DEPTH - 1 never overruns (RX_FIFO_DEPTH - 2 leaves a
 character of margin for the remote's synchronizer).
@@ -869,6 +872,32 @@ APB read data, the FIFO heads in flops, and every output from a flop. The
 UART pins are asynchronous and go only into synchronizers; the SDC says so
 with a false path and its reason.
 
+Constraints (``flow/uart/constraint.sdc``), at 400 MHz:
+
+================== ================ ==========================================
+constraint         value            reason
+================== ================ ==========================================
+clock ``pclk``     2,500 ps         the family's clock
+clock uncertainty  setup 50 ps,     jitter and skew estimate; hold sees no
+                   hold 20 ps       cycle-to-cycle jitter
+input delay        max 500 ps       APB inputs and ``presetn``: the fabric
+                   (20 %), min 0    and reset synchronizer have 80 %; min 0
+                                    credits the fabric's shortest path with
+                                    no delay
+output delay       max 500 ps       every output, each from a flop; min is
+                   (20 %), min      minus the receiving flop's hold (ASAP7
+                   -25 ps           RVT fast-corner DFF D-pin hold at most
+                                    22.7 ps at slews to 80 ps)
+driving cell       ASAP7 BUFx2      ``BUFx2_ASAP7_75t_R`` on every input but
+                                    ``pclk``, the UART pins included
+output load        4 fF             every output: a few gate inputs and their
+                                    wire
+``uart_rxd_i``,    500 ps input     asynchronous (the remote's clock), into
+``uart_cts_n_i``   delay, false     synchronizers only: no timing relation
+                   path from them   to check; the delay keeps them
+                                    constrained like every other port
+================== ================ ==========================================
+
 Targets
 =======
 
@@ -967,6 +996,267 @@ top level                        10,000 random characters; auto-baud then 1,000
                                  characters; reset mid-character; random APB
                                  traffic with refusals
 ================================ ===============================================
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per unit (``sva/uart/formal/``,
+one ``.sby`` each). Each binds a property module into the unit: immediate
+assertions over its signals and registered history, a model written from
+this specification, assumptions for the environment only, and the unit's
+internal state tied to the model (the invariants that close the
+induction). Every input not named as environment is free in every cycle,
+and reset may come in any cycle. A proof passes only as a full proof, base
+case and induction step at the depth given; an undecided proof fails the
+target.
+
+============ ============ ============================================== ========================== ======== == ======
+proof        unit         properties                                     parameters, environment    engine   k  result
+============ ============ ============================================== ========================== ======== == ======
+fifo         FIFOs        level <= DEPTH and equal to a circular-buffer  WIDTH 12 (the RX FIFO),    smtbmc   3  PASS
+                          model of `FIFOs`_, next-cycle level the        DEPTH 16 (a 15-entry RAM:  bitwuzla
+                          model's; FULL at DEPTH, head valid exactly     the pointers wrap at a
+                          when not empty; overflow strobe exactly for a  non-power of two); push,
+                          push at full with no pop and no flush          pop, flush free
+                          (drop-newest); RAM pointers in range and apart
+                          by the entries behind the head; the head the
+                          oldest entry and every RAM entry behind it the
+                          model's
+rx           receiver     state, character strobe and character (data,   environment: FORMAT        smtbmc   3  PASS
+                          PARITY, FRAMING, BREAK, NOISE) exactly those   changes only while RX_EN   bitwuzla
+                          of a tick model of `Receiver`_: one strobe per is 0; a resume only in the
+                          frame in t + 1 of the stop bit's sample point, cycle after a held one
+                          none for a false start, a cut, held or         (the detector's proof);
+                          discarded character; BREAK with FRAMING, DATA  parity codes 0 .. 4; the
+                          0, PARITY 0; a stop bit of 0 leaves            timeout count exact while
+                          RX_WAIT_HIGH only on a sample of 1; RX_TIMEOUT FORMAT is unchanged and
+                          exactly on the (N x 16F)-th tick after the     the restart loaded a
+                          last restart, once per restart                 nonzero N
+tx           transmitter  state, TX FIFO pop and line exactly those of a environment: FORMAT        smtbmc   3  PASS
+                          tick model of `Transmitter`_: decisions on an  changes only while TX_EN   bitwuzla
+                          idle tick, the 16F-th tick of a character, the and TX_BUSY are 0 (the
+                          16th of the mark; no start with CTS_EN and CTS refusal); tick, CTS,
+                          deasserted or with TX_EN 0; every frame bit    BREAK, TX_EN and FIFO head
+                          (start, data, parity, stops) as the model; a   free
+                          break of 16F ticks or more, ended at the first
+                          tick after with BREAK or TX_EN low; TX_BUSY
+                          exactly outside TX_IDLE; the pin the line one
+                          cycle late, 1 in loopback and reset
+baud_detect  baud         AUTOBAUD from AB_OFF, AB_STOP ends a run in    CLK_MHZ 400, the package's smtbmc   3  PASS
+             detector     any state but AB_RESULT, re-arm after an error AB_IDLE_US and edge limit; bitwuzla
+                          only with AB_RESTART; arming never before      environment: AB_MODE and
+                          (AB_IDLE_US - 1) us of high line, always by    AB_RESTART change only
+                          AB_IDLE_US us; a run enters AB_MEASURE only on while AB_BUSY is 0; never
+                          a fall; the result strobe exactly in e + 4 of  AUTOBAUD with AB_STOP (the
+                          the deciding fall (the cycle after the edge    register file's proof)
+                          limit for TIMEOUT), success and cause (RANGE
+                          before MISMATCH) and DIV those of `Checks and
+                          outcomes`_ on the measured falls; DIV in range
+                          on success; resume and generator restart
+                          exactly in the cycle after a success, at the
+                          mode's position
+apb_regs     register     pready exactly in access phases; pslverr       APB_ADDR_WIDTH 12, FIFO    smtbmc   3  PASS
+             file         exactly for an unmapped offset or a write the  depths 16; environment:    bitwuzla
+                          refusal table refuses; prdata 0 outside        any APB4 requester,
+                          access; a refused write changes nothing and    TX_BUSY rises only with
+                          starts nothing; each register changes only by  TX_EN, AB_BUSY only after
+                          an accepted write to it, to the pstrb-merged,  AUTOBAUD, FIFO flags agree
+                          clamped value (BAUD also by an install); CMD,  with their levels
+                          TX push and RX pop strobes in the access phase
+                          of their own access; W1C sticky bits set by
+                          their events, cleared only by a 1 with
+                          pstrb[0], a set winning; AB_CAUSE only by an
+                          error; irq_o the registered OR; AB_BUSY never
+                          with TX_EN or TX_BUSY; TX_EMPTY
+============ ============ ============================================== ========================== ======== == ======
+
+The proofs fit together: each environment assumption follows from another
+proof's properties (the detector's resume and AB_BUSY rules, the transmitter's
+TX_BUSY rule, the register file's FORMAT refusal and commands, the FIFO's
+flags). Each proof takes 2 to 32 s with its elaboration.
+
+Every property above also stands as concurrent SVA in the unit's bound
+checker (the block headed "counterparts of the proof", or an assertion
+above it that states the same), so it runs in ``make test`` too; the
+induction invariants (counters and shift register against the model) are
+proof-only. The receiver's checker suspends its model checks after a
+FORMAT change inside a character (which the register file refuses) or a
+resume not after a hold, until RX_EN is next 0; the detector's after an
+AB_MODE or AB_RESTART change while busy.
+
+Not proved formally: the baud generator, the synchronizers, the top
+level's wiring (loopback and CTS selection, RTS, DMA requests), and the RX
+timeout after an N written from 0 while characters wait (the restart
+loaded 0; it expires after 256 character times).
+
+Coverage
+--------
+
+``make coverage BLOCK=uart`` builds the benches of the runs in
+``tests/uart/coverage_runs.txt`` a second time under ``$(BUILD)/coverage/``
+with Verilator's line coverage and the bound cover modules
+(``sva/uart/*_cover.sv``: one per unit and one for the top level, cover
+properties only), runs them, merges the databases and checks the result.
+Only ``rtl/uart/`` is measured. A line or branch point counts as hit when
+any instance of its module hit it in any run. The target passes with at
+least 90 % of the line points and 90 % of the branch points of every module
+and of the block, every cover point hit and every exclusion used; a failing
+run, a missing file or an unreadable database line fails it.
+
+Instrumented runs: every unit run, the arming bench
+(``tests/uart/unit/baud_detect_arming``: the detector's arming cycle, a
+start edge in it and one cycle before it), the corner bench
+(``tests/uart/top/corners``: a W1C clear swept across the set, STATUS.CTS
+through the synchronizer, zero clamps, a reset with data on an idle bus,
+LEVEL and STATUS in the cycle of a TX pop, refusals while TX_BUSY with
+TX_EN 0, RX_EN cleared around a stop bit's sample point) and the top-level
+runs ``registers``, ``rx_errors``, ``tx_flow``, ``flow_loopback``,
+``rx_timeout``, ``latency``, ``reset_mid_char`` and ``ab55_3m`` (the
+cheapest auto-baud run followed by 1,000 characters). The rate, random,
+other auto-baud, ``autobaud_errors`` and ``slow_clock`` runs are not
+instrumented.
+
+The test plan's cover points above, as ``c_<name>`` labels (a format's
+fields are covered one by one, not crossed):
+
+================= ==============================================================
+area              cover points
+================= ==============================================================
+baud generator    ``bg_frac_0`` .. ``bg_frac_15``, ``bg_int_{1,2,65535}``,
+                  ``bg_long_run_fraction`` (4,096 ticks at a fractional DIV
+                  without a restart), ``bg_restart_on_{enable,install}``
+receiver          ``rx_bits_{5,6,7,8}``, ``rx_parity_{none,odd,even,mark,space}``,
+                  ``rx_stop_{1,2}``, ``rx_flag_{noise,parity,framing,break}``,
+                  ``rx_low_{5,6,7}_false_start``, ``rx_low_{8,9}_start``,
+                  ``rx_noise_sample_{6,7,8}``, ``rx_break_{one_char,many_chars}``,
+                  ``rx_back_to_back{,_fast,_slow}``, ``rx_disable_mid_char``,
+                  ``regs_rx_latency_t2`` (a STATUS read in t + 2)
+transmitter       ``tx_bits_*``, ``tx_parity_*``, ``tx_stop_*``,
+                  ``tx_back_to_back``, ``tx_cts_drop_mid_char``,
+                  ``tx_cts_held_at_decision``,
+                  ``tx_break_{from_idle,after_char,minimum,long,ended_by_disable}``,
+                  ``tx_disable_mid_char``, ``top_tx_fractional_divisor``
+baud detector     ``ab_{sync_55,pair}_{1200,9600,115200,1m,3m}`` (DIV within 3 %
+                  of the rate's bit time at 400 MHz),
+                  ``ab_error_{range,mismatch_sync_55,mismatch_pair,timeout}``,
+                  ``ab_arm``, ``ab_start_in_arming_cycle``,
+                  ``ab_fall_before_arming``, ``ab_restart_{on,off}``,
+                  ``ab_stop_<state>`` (all 8), ``rx_resume_discard``,
+                  ``rx_resume_past_stop``, ``rx_discard_then_back_to_back``
+FIFOs             ``fifo_full``, ``fifo_overflow``,
+                  ``fifo_push_pop_{full,one,empty}``, ``fifo_pop_empty``,
+                  ``fifo_flush_{full,push}``
+register file     ``regs_read_<register>`` (17), ``regs_write_<register>`` (11),
+                  ``regs_write_read_only``, ``regs_partial_strobes``,
+                  ``regs_unmapped_{read,write}``,
+                  ``regs_refused_{format,baud,ctrl,cmd,tx_data}``,
+                  ``regs_w1c_with_set``, ``regs_clamp_*`` (7),
+                  ``regs_rx_data_empty``
+flow, DMA,        ``rts_deassert_at_thresh``, ``rts_assert_below_thresh``,
+timeout,          ``cts_change``, ``dma_{rx,tx}_at_thresh``,
+loopback          ``dma_rx_below_thresh``, ``dma_tx_above_thresh``,
+                  ``rx_timeout_{n1,n4,n255}``, ``rx_timeout_restart_by_pop``,
+                  ``tx_loopback_{char,break}``, ``top_loopback_bits_{5,6,7,8}``,
+                  ``top_loopback_{parity,stop_2,break}``
+top level         ``top_autobaud_then_1000_chars``, ``rx_reset_mid_char``,
+                  ``tx_reset_mid_char``; the refusals above
+================= ==============================================================
+
+The 10,000 random characters, the tick times and bit times against the
+arithmetic and the FIFO's queue model are scoreboard checks of ``make
+test``, not cover points.
+
+Exclusions (``flow/uart/coverage_waivers.txt``, matched by module, point
+kind and source text): the ``default`` arm of the receiver's, the
+transmitter's and the detector's state ``case``; 3 points. The receiver's
+state type leaves three codes unused, reached only from the random initial
+value. The detector's names every code in an arm. The transmitter's names
+every code; ``TX_IDLE``, the one without an arm, reaches the ``case`` only
+on a tick, and a tick in ``TX_IDLE`` is a decision, taken before it.
+
+Result (``make coverage BLOCK=uart``, 21 runs):
+
+================== ============== ============== ========
+module             lines          branches       excluded
+================== ============== ============== ========
+uart               0/0            4/4 100 %      0
+uart_apb_regs      47/48 97.9 %   44/46 95.7 %   0
+uart_baud_detect   43/43 100 %    46/46 100 %    1
+uart_baud_gen      5/5 100 %      2/2 100 %      0
+uart_fifo          8/8 100 %      22/22 100 %    0
+uart_ram_1w1r      1/1 100 %      2/2 100 %      0
+uart_rx            29/29 100 %    42/42 100 %    1
+uart_sync_cell     1/1 100 %      2/2 100 %      0
+uart_tx            29/29 100 %    20/20 100 %    1
+block              163/164 99.4 % 184/186 98.9 % 3
+================== ============== ============== ========
+
+180 of 180 cover points hit. Not hit: the two ``return`` arms of the
+register file's clamp function, which read 0 although ``c_regs_clamp_*``
+show both taken (Verilator's count of a function arm that ends in
+``return``), and
+AB_CAUSE's update on a detector error (only ``autobaud_errors``, not
+instrumented, reaches it at the top level). On a shared 8-core machine
+(load 27) the target took 12 min 21 s of wall time and 10.4 CPU-minutes,
+most of it the eight instrumented builds.
+
+Mutants
+-------
+
+``tests/uart/mutants.tsv`` holds 30 deliberate one-line faults, each
+planted by ``flow/mutants.sh`` in its own copy of ``rtl/``, ``sva/`` and
+``tests/`` (never in the product) and run against its killing test with the
+flags of ``make test``; columns and kill rule as for ps2_host. The lines were
+drawn once with seed 20261219 from the 676 candidate statements of
+``rtl/uart/uart*.sv`` (the top level has logic, its two loopback muxes;
+the package only declares)::
+
+  grep -nHE '(<=| = |==|!=|&&|\|\||\bif \(|: begin$)' rtl/uart/uart*.sv \
+  | grep -vE ':[0-9]+:\s*(//|localparam|parameter|input|output|typedef|\$fatal|default:)' \
+  | grep -vE '_pkg\.sv:|begin : g_|if \(!presetn\)' \
+  | shuf --random-source=<(yes 20261219) -n 60
+
+The first 30 lines that qualify (a fault on the line can change the block's
+ports) were taken, draws 1 to 36; six did not: four reset values of
+registers always written before they are read (``uart_tx.sv:215``,
+``uart_baud_detect.sv:144``, ``uart_rx.sv:182``, ``uart_rx.sv:183``), the
+reset value of the RX timeout's armed flag, reloaded in the first cycle
+after reset (``uart_rx.sv:275``), and the transmitter's unreachable
+``default`` arm (``uart_tx.sv:176``).
+
+============== ======= ======= ====
+unit           mutants control data
+============== ======= ======= ====
+apb_regs       14      5       9
+rx             4       3       1
+tx             4       3       1
+baud_detect    4       4       0
+fifo           1       1       0
+baud_gen       1       1       0
+sync_cell      1       0       1
+uart (top)     1       1       0
+all            30      18      12
+============== ======= ======= ====
+
+Control lines (state, enables, compares, counter loads): m02, m04 to m06,
+m10, m12, m13, m15, m17, m18, m20 to m22, m25 to m28, m30.
+
+Result (``make mutants BLOCK=uart``): 30 of 30
+killed, none waived, so no equivalence proof was needed; 20 fell to a bound
+checker's assertion, 10 to a bench's model or check. 13 killing runs are
+unit runs; the register file has no unit bench, so its mutants, the
+synchronizer's, the top level's and m06 are killed by top-level runs
+(``registers``, ``latency``, ``tx_flow`` and the 0.2 s corner run). Three
+drawn faults first survived their first killing run and are caught by a
+check of this specification: m06 (a stale phase after RX_EN cleared just
+before a stop bit's sample point pushes a character on re-enable) by the
+corner bench's RX_EN sweep, m11 (RTS and DMA requests one cycle late) by
+``latency``'s t + 2 request edge, m29 (TX_BUSY read from the FIFO) by the
+corner bench's TX_BUSY with a character on the line. The corner bench's
+other checks were written after the draw, for drawn lines the existing runs
+do not reach; each also fails on its mutant with every checker removed. On
+a shared 8-core machine (load 27), with a ccache from an earlier run, the
+target took 18 min 35 s of wall time and 17 CPU-minutes.
 
 Known issues
 ============

@@ -1,7 +1,8 @@
 #!/bin/bash
-# One mutant of tests/ps2_host/mutants.tsv: planted in a copy of rtl/ sva/
-# tests/, the row's bench built from the copy and its test run with the flags
-# of make test. Writes one outcome line to <work>/<id>.result.
+# One mutant of a block's table MUTANT_TABLE (tests/<block>/mutants.tsv):
+# planted in a copy of rtl/ sva/ tests/, the row's bench built from the copy
+# and its test run with the flags of make test. Writes one outcome line to
+# <work>/<id>.result.
 set -u
 id=$1
 work=$(mkdir -p "$2" && cd "$2" && pwd)

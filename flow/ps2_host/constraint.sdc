@@ -1,4 +1,4 @@
-# ps2_host timing constraints: one 400 MHz clock (ASAP7 units are ps).
+# ps2_host timing constraints: one 400 MHz clock (ASAP7 units: ps, fF).
 current_design ps2_host
 
 set clk_period 2500
@@ -8,16 +8,27 @@ create_clock -name pclk -period $clk_period [get_ports pclk]
 set_clock_uncertainty -setup 50 [get_clocks pclk]
 set_clock_uncertainty -hold 20 [get_clocks pclk]
 
-# APB inputs and outputs: 20% of the period outside the block on each side.
-set apb_inputs [list psel penable pwrite paddr* pwdata* pstrb* pprot*]
-set_input_delay  [expr $clk_period * 0.2] -clock pclk [get_ports $apb_inputs]
-set_output_delay [expr $clk_period * 0.2] -clock pclk [get_ports {prdata* pready pslverr irq_o ps2_clk_oe_o ps2_data_oe_o}]
+# Port delays. -max: the SoC's APB fabric and reset synchronizer take 80% of
+# the period, the block 20%. -min 0 at the inputs: the fabric's shortest
+# path is credited with no clock-to-output or wire delay, so input hold is
+# checked at its worst. -min -25 at the outputs: the receiving flop's hold
+# (D-pin hold_rising of DFFHQNx1 and DFFASRHQNx1 in the ASAP7 RVT FF
+# liberty, at most 22.7 ps for clock and data slews up to 80 ps).
+set in_max  [expr $clk_period * 0.2]
+set out_max [expr $clk_period * 0.2]
+set apb_inputs [list presetn psel penable pwrite paddr* pwdata* pstrb* pprot*]
+set_input_delay  -max $in_max  -clock pclk [get_ports $apb_inputs]
+set_input_delay  -min 0        -clock pclk [get_ports $apb_inputs]
+set_output_delay -max $out_max -clock pclk [all_outputs]
+set_output_delay -min -25      -clock pclk [all_outputs]
 
-# presetn is deasserted synchronously by the SoC's reset synchronizer.
-set_input_delay [expr $clk_period * 0.2] -clock pclk [get_ports presetn]
+# Every input is driven by a small buffer (the fabric's or the pad's), every
+# output drives 4 fF (a few gate inputs and their wire).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports [list {*}$apb_inputs ps2_clk_i ps2_data_i]]
+set_load 4 [all_outputs]
 
 # The PS/2 pins are asynchronous to pclk and enter only through the
 # synchronizer cells: there is no timing relation to check on them, so they
 # get an input delay for slew and a false path for timing.
-set_input_delay [expr $clk_period * 0.2] -clock pclk [get_ports {ps2_clk_i ps2_data_i}]
+set_input_delay $in_max -clock pclk [get_ports {ps2_clk_i ps2_data_i}]
 set_false_path -from [get_ports {ps2_clk_i ps2_data_i}]
