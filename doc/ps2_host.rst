@@ -1660,22 +1660,24 @@ in the SDC to match; the maximum port delays follow as 20 % of it.
 
 The block as measured (``make pnr BLOCK=ps2_host``: the stock OpenROAD flow
 on ASAP7 at the default parameters and the constraints above, routed and
-extracted; worst slack per corner; the flow takes about 35 minutes):
+extracted, then the sign-off check; worst slack per corner; the flow took
+about 45 minutes on a loaded 8-core machine):
 
 ============================ ==================================================
 item                         figure
 ============================ ==================================================
-standard cells               3,784 after routing (594 flops, 52 clock buffers
-                             and 13 clock inverters, 158 timing-repair
-                             buffers, 399 tie cells, 293 tap cells), besides
-                             4,640 filler cells; 3,088 after synthesis
-cell area                    493.0 um^2 after routing (sequential 222.3), 49 %
-                             of the core; 457.5 um^2 after synthesis
-routing                      3,515 signal nets, every one routed (5 more have
-                             a single pin); 0 detailed-route DRC violations,
-                             0 antenna violations
-setup slack, WC / BC         +1,511.6 ps / +1,752.6 ps (at 2,500 ps)
-hold slack, WC / BC          +49.9 ps / +10.7 ps, on a synchronizer
+standard cells               4,257 after routing (594 flops, 51 clock buffers
+                             and 16 clock inverters, 515 timing-repair
+                             buffers, most of them hold buffers on the APB
+                             inputs' minimum delay, 399 tie cells, 296 tap
+                             cells), besides 4,598 filler cells; 3,225 after
+                             synthesis
+cell area                    528.2 um^2 after routing (sequential 222.3), 52 %
+                             of the core; 467.8 um^2 after synthesis
+routing                      3,984 signal nets, every one routed; 0
+                             detailed-route DRC violations
+setup slack, WC / BC         +1,439.2 ps / +1,725.8 ps (at 2,500 ps)
+hold slack, WC / BC          +36.8 ps / +4.8 ps, on a synchronizer
                              flop-to-flop path
 ============================ ==================================================
 
