@@ -246,7 +246,7 @@ start. Specification: `doc/keypad_scan.rst`.
 |---|---|
 | `make test` misses its throughput aims: in the last `.ci/run`, 37.2 minutes wall on 8 cores (shared with a gate-level run for its first ten minutes); ps2_host's share measured alone on a loaded machine was 85 CPU-minutes and 57 minutes wall at -j4 against at most 40 CPU-minutes and 10 minutes wall on 8 cores | the 10,000 random frames at CLK_MHZ 400 and the reference timing are 3.9e9 cycles, and the flow-control runs 0.9e9 more; see the simulation rate below; two rounds of speed work (this and the earlier C++ clock loop) are done, so the miss stands |
 | ps2_host: a COMMIT written while a transmit is queued or running misses the requirements' TIMEOUT_US + INHIBIT_US | its job starts only when the transfer ends, so measured from the write it can take the transmit bound plus its own: up to 7,760,802 cycles (19.4 ms, 16 times the 480,000-cycle target) at the defaults by the specification's Bounds; `commit_behind_tx` (a keyboard answering the request to send after 8 ms) takes 3,742,740 cycles (7.8 times the target) and stays in make test as a known-failing run (`tests/ps2_host/known_failing.txt`); software that needs the target writes COMMIT only with STATUS.TX_BUSY = 0 (integration guide) |
-| The top-level ps2_host bench simulates 0.64 to 0.90 Mcycles per CPU-second with every checker bound (0.76 over all 68 runs of the last `.ci/run`, on a loaded machine; about 1.07 when measured alone), against the aim of 3 | after two rounds of profiling (callgrind: class event waits moved into the interface, no enum names in checker messages, no 256-entry case table, `##1` sequences rewritten, one model evaluation per cycle) the bench takes 5,843 instructions a cycle, 1.8 to 1.9 times faster than before; the design and the simulator's per-evaluation cost alone are about 3,000 instructions a cycle, above the ~2,000 that 3 Mcycles/s needs; each run prints `FIGURE sim_rate_mcycles_per_s` |
+| The top-level ps2_host bench simulates 0.44 to 0.62 Mcycles per CPU-second with every checker bound (0.53 over all 70 runs of the last `.ci/run`, eight jobs at a time; random_1 alone 0.65, where the previous release's bench measured alone on the same machine in the same hour gave 0.50, and an earlier measurement alone about 1.07: the machine's speed varies), against the aim of 3 | after two rounds of profiling (callgrind: class event waits moved into the interface, no enum names in checker messages, no 256-entry case table, `##1` sequences rewritten, one model evaluation per cycle) the bench takes 5,843 instructions a cycle, 1.8 to 1.9 times faster than before; the design and the simulator's per-evaluation cost alone are about 3,000 instructions a cycle, above the ~2,000 that 3 Mcycles/s needs; each run prints `FIGURE sim_rate_mcycles_per_s` |
 | Five of the ps2_host unit benches take 2 to 5 minutes to build on a loaded machine, against the aim of 2 | their test sequences are one inlined function for the C++ compiler; `-O1` cut the largest file's compile from 61 s to 22 s of CPU; moving the tasks into classes, as the register file bench now does (about a minute), is the remaining fix |
 | `.ci/run` takes 55 min 36 s on 8 cores, against 30; its CPU time, and so its time on 2 cores, was not measured in the last run (the run before, with coverage, formal and mutants on ps2_host alone, took 196 CPU-minutes, an estimated 98 minutes on 2 cores, against 90) | make test is most of it (above); coverage (7 minutes) and mutants (11 minutes) now measure all three blocks |
 | The uart's share of make test is about 8.4 CPU-minutes, above the aim of a few | seven builds of 25 to 45 s and the 1,200-baud runs; the default-clock slow-rate runs overlap the scaled-clock build's and are kept |
